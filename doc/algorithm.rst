@@ -1,0 +1,212 @@
+Algorithm and arithmetic
+========================
+
+The decoder runs region-based (generalized) belief propagation on one basis
+of a CSS code. Plain checks send sum-product messages. Each configured
+cluster type turns every pair of checks that share two columns into a
+cluster region whose belief over the shared pair is computed exactly. This
+note fixes the arithmetic to the bit, so that a model written from it is
+bit-exact with the RTL.
+
+Code and natural order
+----------------------
+
+The parity-check matrix H has ``BLOCK_ROWS`` × ``BLOCK_COLS`` blocks over a
+lift of l × m. A position of a block is (i, j) with 0 ≤ i < l and 0 ≤ j < m.
+Check (i, j) of block row R has natural index R·l·m + i·m + j, and column
+(i, j) of block column C has natural index C·l·m + i·m + j.
+
+Slot k of block row R names a block column C and a monomial x^a y^b. It
+connects every check (i, j) of block row R to column ((i + a) mod l,
+(j + b) mod m) of block column C. Block row R has ``d`` slots (its row
+weight), numbered 0 to d − 1, and a block is the sum of the slots that name
+it.
+
+LLR values are log(P0/P1) in units of 1/8. A hard decision is 1 exactly when
+the LLR is negative.
+
+Fold
+----
+
+The datapath works on words of ``LANES`` lanes. A block is folded into S
+words:
+
+- S = 1 when l·m ≤ ``LANES``.
+- S = 2 when l is even and (l/2)·m ≤ ``LANES``.
+- Otherwise the lift is rejected (``LIFT``). Software orders the two axes so
+  that the fold works (12 × 11, not 11 × 12).
+
+G = l/S groups of m lanes are used in a word. Position (i, j) lies in word
+w = i mod S, group g = i div S, lane g·m + j. Lanes from G·m up are unused.
+Block column C occupies posterior words C·S to C·S + S − 1, and block row R
+occupies check words R·S to R·S + S − 1.
+
+Slot derivation. For a monomial x^a y^b, q = a div S and r = a mod S. Check
+word w of the slot's row reads column word C·S + ((w + r) mod S). The word is
+rotated by q' = (q + c) mod G groups, where c = 1 when w + r ≥ S and 0
+otherwise, and by b mod m lanes within every group. After rotation, check
+lane (g, j) holds column lane ((g + q') mod G, (j + b) mod m). The inverse
+rotation takes a message from check layout back to column layout.
+
+Fixed-point operations
+----------------------
+
+- sat10(x) clips x to [−511, 511]. Messages and extrinsic inputs are 10 bits
+  and never leave this range.
+- f(t) is the correction table, ln(1 + e^−t) in LLR units, for t ≥ 0:
+
+  ====  ====================================================================
+  t     f(t)
+  ====  ====================================================================
+  0     6
+  1–2   5
+  3–4   4
+  5–8   3
+  9–12  2
+  13–21 1
+  ≥ 22  0
+  ====  ====================================================================
+
+  It is round(8·ln(1 + e^(−t/8))).
+- a ⊞ b = sat10(σ·min(|a|, |b|) + f(|a + b|) − f(|a − b|)), with σ = −1
+  when exactly one of a, b is negative and +1 otherwise. The sum and
+  difference are formed without overflow.
+- max*(x, y) = max(x, y) + f(|x − y|), exact (no saturation).
+- ⊞ over a sequence v0, …, vn−1 is a fold in sequence order. A fold over an
+  empty sequence is empty, x ⊞ empty = x, and a value that is empty at the
+  end is +511.
+- Damping. With α = ``DAMPING``, μ = sat10(μnew + ((α·(μold − μnew) + 8) >> 4)),
+  where >> is an arithmetic shift.
+- Weighting. With a weight w (six bits signed, sixteenths), the contribution
+  of a message μ is c(μ) = sat10((w·μ + 8) >> 4). Plain-check messages have
+  w = 16, so c(μ) = μ.
+- Priors. λ of column group C is ``PRIOR[C]``, with −512 used as −511.
+- Posteriors are 17 bits signed. Within the capacity limits no posterior can
+  leave that range, so no saturation is applied to them.
+
+Regions and messages
+--------------------
+
+Every edge of a region holds a stored message, which is 0 in the first
+iteration of a job. A region reads the extrinsic input
+v = sat10(Λ − μold) of each of its edges, where Λ is the posterior of the
+column as the schedule presents it and μold is the edge's stored message.
+It computes μnew for each edge, damps it to μ, stores μ on the edge and adds
+c(μ) to the posterior of the column. The stored message is the unweighted
+one, so a region never reads back its own weighted share as outside
+evidence.
+
+Plain check
+~~~~~~~~~~~
+
+A block row that no cluster type names is plain. For check c with syndrome
+bit s and slots 0 … d−1 with inputs v_k:
+
+- F_k is the fold of v_0 … v_(k−1), built as F_k = F_(k−1) ⊞ v_(k−1).
+- B_k is the fold of v_(k+1) … v_(d−1), built as B_k = v_(k+1) ⊞ B_(k+1).
+- μnew_k = (−1)^s · (F_k ⊞ B_k), empty ends taken as above.
+
+Cluster region
+~~~~~~~~~~~~~~
+
+Cluster type t names rows R1 and R2 and four slots: 1a and 1b of R1, 2a and
+2b of R2. Slots 1a and 2a name the same block column, and so do 1b and 2b.
+With the monomials written as vectors, the offset δ = m(1a) − m(2a) =
+m(1b) − m(2b) mod (l, m). The type has one cluster for every check position
+p: c1 is check p of R1 and c2 is check p + δ of R2. Column a is the column
+that c1 reaches through slot 1a, and b the one it reaches through 1b. rem1
+is the slots of R1 other than 1a and 1b, in slot order, and rem2 likewise.
+
+Each cluster keeps two roles of stored messages. The c1 role holds messages
+on every slot of c1, and the c2 role holds messages on the rem2 slots of c2.
+v1_k and v2_k denote the extrinsic inputs of the two roles.
+
+1. L1 = (−1)^s1 · fold of v1 over rem1, and L2 = (−1)^s2 · fold of v2 over
+   rem2.
+2. With va = v1_(1a), vb = v1_(1b) and E11 = va + vb,
+   P = sat10(max*(0, −E11) − max*(−vb, −va)).
+3. X = sat10(P + L1) is sent to c2, and V = sat10(P + L2) stays at c1.
+4. A slot k of rem1 gets μnew = (−1)^s1 · ((F_k ⊞ B_k) ⊞ V), where F_k and
+   B_k are the folds of rem1 before and after k as in the plain check. A slot
+   of rem2 gets the same with v2, s2 and X.
+5. With W = L1 + L2, D01 = vb + W, D10 = va + W and D11 = E11:
+
+   - slot 1a gets μnew = sat10(max*(0, −D01) − max*(−D10, −D11) − va),
+   - slot 1b gets μnew = sat10(max*(0, −D10) − max*(−D01, −D11) − vb).
+
+6. Messages to rem1 and rem2 are weighted by ``W_REM`` and the two pair
+   messages by ``W_PAIR``.
+
+Only the c1 role sends pair messages. A cluster type whose rows are equal
+gives every check of the row both roles, one in the cluster where it is c1
+and one where it is c2.
+
+Commit rules
+------------
+
+A block row R < ``BLOCK_ROWS`` is used, and so is every slot k < d of a used
+row. The rules below are checked in order, and the first that fails is
+reported with its code.
+
+1. ``LIFT``: 1 ≤ l ≤ 12, 1 ≤ m ≤ 12, and the fold gives S = 1 or S = 2.
+2. ``SHAPE``: 1 ≤ ``BLOCK_ROWS`` ≤ 4 and 1 ≤ ``BLOCK_COLS`` ≤ 8.
+3. ``SIZE``: ``BLOCK_COLS``·l·m ≤ 288 and ``BLOCK_ROWS``·l·m ≤ 144.
+4. ``SLOT``: every used row has 1 ≤ d ≤ 8, and every used slot has a block
+   column below ``BLOCK_COLS``, ``X_EXP`` < l and ``Y_EXP`` < m.
+5. ``DUPLICATE``: no two used slots of a row name the same block column and
+   the same exponents.
+6. ``BLOCK_MONO``: no more than three used slots of a row name one block
+   column.
+7. ``COL_WEIGHT``: no more than four used slots over all used rows name one
+   block column.
+8. ``STORAGE``: ``BLOCK_COLS``·S ≤ 8, ``BLOCK_ROWS``·S ≤ 4, and
+   (plain rows + ``TYPES``)·S·8 ≤ 256.
+9. ``TYPE_COUNT``: ``TYPES`` ≤ 16.
+10. ``TYPE_SLOTS``: for every type t < ``TYPES``, R1 and R2 are used rows,
+    its four slots are used slots of their rows, 1a ≠ 1b, 2a ≠ 2b, 1a and 2a
+    name the same block column, 1b and 2b name the same block column,
+    m(1a) − m(2a) = m(1b) − m(2b) mod (l, m), and the two checks are
+    distinct (R1 ≠ R2 or δ ≠ 0).
+11. ``TYPE_SHARE``: for every type, the only pairs of a used slot k1 of R1
+    and a used slot k2 of R2 with the same block column and
+    m(k1) − m(k2) = δ are (1a, 2a) and (1b, 2b).
+12. ``TYPE_REPEAT``: no type equals an earlier type or the mirror of an
+    earlier type. Two types are equal when their R1 and their R2 are equal
+    and their sets of slot pairs {(1a, 2a), (1b, 2b)} are equal. The mirror
+    of a type has rows (R2, R1) and slot pairs {(2a, 1a), (2b, 1b)}.
+
+A type equal to its own mirror names every cluster twice. It is accepted,
+and software must halve its weights.
+
+Passes and schedules
+--------------------
+
+The passes of an iteration are the plain rows in ascending order, then the
+cluster types in ascending order. Pass π (counted from 0 in that order)
+owns edge entries (π·S + w)·8 + k for check word w of its rows and slot k.
+A plain row keeps one message an entry. A cluster type keeps the c1 role on
+plane 0 at R1's entries and the c2 role on plane 1 at R2's entries, which
+are the same entries when R1 = R2.
+
+Flooding. Every pass of iteration t reads the posteriors Λ(t−1), and
+Λ(t) = λ + Σ c(μ) over every message of iteration t.
+
+Layered (``DECODE.LAYERED`` = 1). Every pass is a layer. A layer reads the
+posteriors as they were when it began, and when it ends
+Λ += Σ (c(μ) − c(μold)) over the layer's edges. Λ(t) is the posterior after
+the last layer of iteration t.
+
+Stopping. Λ(0) = λ. The estimate x̂(t) is the hard decision of Λ(t). The
+job checks x̂(0) first, then x̂(t) after every iteration t = 1 … ``ITER_CAP``,
+and ends at the first estimate with H·x̂ = s (``CONVERGED`` = 1,
+``ITERATIONS`` = t), or after the check of x̂(``ITER_CAP``). The residual
+weight is the weight of H·x̂ ⊕ s. The soft record carries sat12(Λ(t)) of the
+reported estimate. The oscillation count of a column is the number of
+t' in 1 … t with x̂(t') ≠ x̂(t'−1), saturating at 15.
+
+An aborted job reports the estimate of the check at which it ended, with that
+estimate's t, residual weight and posteriors.
+
+Hardware timing does not change any value above. In flooding the hardware
+starts iteration t + 1 before the check of x̂(t) completes and drops it when
+the check passes, and in layered it waits for the check.

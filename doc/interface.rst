@@ -1,0 +1,281 @@
+Interface
+=========
+
+Ajka-GBP is seen through one AXI4-Lite slave for its registers, one
+AXI4-Stream slave for syndromes and two AXI4-Stream masters, one for results
+and one for soft posteriors. Software writes the code into the registers,
+sets ``CTRL.ENABLE`` and then streams syndromes. Every syndrome packet yields
+exactly one result packet, and one soft packet when the soft output is built,
+in arrival order and with the packet's tag.
+
+The decoding algorithm, its fixed-point arithmetic and the rules that a
+configuration must meet are given in the algorithm notes (``doc/algorithm.rst``).
+
+Parameters
+----------
+
+============================  =======  ==================================================
+parameter                     default  meaning
+============================  =======  ==================================================
+``LANES``                     121      datapath lanes. Reduced only for layout and formal.
+``CLUSTER_ENABLE``            1        0 removes the cluster engine (plain sum-product BP)
+``SOFT_OUTPUT_ENABLE``        1        0 removes the soft stream and oscillation counters
+============================  =======  ==================================================
+
+With ``LANES`` = 121 every lift up to 12 × 12 folds into one or two words, so
+the capacity limits of the requirements hold for every lift.
+
+Ports
+-----
+
+All ports are synchronous to ``clk`` (rising edge). AXI signal names follow
+the AXI4 specification with the prefixes below.
+
+=========================  ====  =====  ================================================
+port                       dir   width  meaning
+=========================  ====  =====  ================================================
+``clk``                    in    1      the single clock
+``rst_n``                  in    1      asynchronous active-low reset
+``s_axil_awvalid``         in    1      write address valid
+``s_axil_awready``         out   1      write address ready
+``s_axil_awaddr``          in    12     byte address
+``s_axil_awprot``          in    3      ignored
+``s_axil_wvalid``          in    1      write data valid
+``s_axil_wready``          out   1      write data ready
+``s_axil_wdata``           in    32     write data
+``s_axil_wstrb``           in    4      byte strobes, must be all ones
+``s_axil_bvalid``          out   1      write response valid
+``s_axil_bready``          in    1      write response ready
+``s_axil_bresp``           out   2      OKAY (0) or SLVERR (2)
+``s_axil_arvalid``         in    1      read address valid
+``s_axil_arready``         out   1      read address ready
+``s_axil_araddr``          in    12     byte address
+``s_axil_arprot``          in    3      ignored
+``s_axil_rvalid``          out   1      read data valid
+``s_axil_rready``          in    1      read data ready
+``s_axil_rdata``           out   32     read data
+``s_axil_rresp``           out   2      OKAY (0) or SLVERR (2)
+``s_axis_synd_tvalid``     in    1      syndrome beat valid
+``s_axis_synd_tready``     out   1      syndrome beat ready
+``s_axis_synd_tdata``      in    64     syndrome bits
+``s_axis_synd_tuser``      in    8      job tag, sampled on the first beat
+``s_axis_synd_tlast``      in    1      last beat of the job
+``m_axis_res_tvalid``      out   1      result beat valid
+``m_axis_res_tready``      in    1      result beat ready
+``m_axis_res_tdata``       out   64     status or correction bits
+``m_axis_res_tuser``       out   8      job tag, on every beat
+``m_axis_res_tlast``       out   1      last beat of the result
+``m_axis_soft_tvalid``     out   1      soft beat valid (0 when the soft output is not built)
+``m_axis_soft_tready``     in    1      soft beat ready
+``m_axis_soft_tdata``      out   64     four soft columns
+``m_axis_soft_tuser``      out   8      job tag, on every beat
+``m_axis_soft_tlast``      out   1      last beat of the soft record
+=========================  ====  =====  ================================================
+
+Both AXI4-Stream masters hold ``tdata``, ``tuser`` and ``tlast`` stable while
+``tvalid`` is high and ``tready`` is low, and never drop ``tvalid`` before the
+transfer. The register slave handles one write and one read at a time. It
+accepts a write when both the address and the data are present, and answers
+every write and read with exactly one response.
+
+Reset
+-----
+
+There is one clock and one reset. ``rst_n`` asserts asynchronously and is
+released through a two-stage synchronizer, so the logic leaves reset on the
+second rising edge of ``clk`` after ``rst_n`` rises. Reset clears every
+register to zero, empties the input buffer, drops the job in the core and
+both output buffers, and returns the block to idle with ``CTRL.ENABLE`` at 0.
+While the logic is in reset every ready and valid output is 0, so no port
+accepts or offers a transfer. A transfer offered in the first cycle after
+reset ends is handled normally. A packet that was partly received when reset
+asserted is lost, and the sender must restart it from its first beat.
+
+Registers
+---------
+
+Registers are 32 bits wide and word aligned. Unused bits read as 0 and are
+ignored on write. All registers reset to 0.
+
+===========  ==============  ====  ===========================================
+offset       name            type  contents
+===========  ==============  ====  ===========================================
+0x000        ``ID``          RO    ``LANES`` [7:0], ``CLUSTER_ENABLE`` [8],
+                                   ``SOFT_OUTPUT_ENABLE`` [9], 0xA6B9 [31:16]
+0x004        ``CTRL``        RW    ``ENABLE`` [0], ``ABORT`` [1] (reads 0),
+                                   ``ABORT_TAG`` [15:8]
+0x008        ``STATUS``      RO    ``ENABLED`` [0], ``IDLE`` [1], ``BUSY`` [2],
+                                   ``COMMITTING`` [3], ``ERROR`` [7:4]
+0x00C        ``GEOMETRY``    CFG   ``LIFT_L`` [3:0], ``LIFT_M`` [7:4],
+                                   ``BLOCK_ROWS`` [10:8], ``BLOCK_COLS`` [15:12]
+0x010        ``DECODE``      CFG   ``ITER_CAP`` [7:0], ``DAMPING`` [11:8],
+                                   ``LAYERED`` [16]
+0x014        ``TYPES``       CFG   number of cluster types [4:0]
+0x020 + 4r   ``ROW[r]``      CFG   slot count ``d`` of block row r [3:0], r = 0..3
+0x040 + 4c   ``PRIOR[c]``    CFG   prior LLR of block column c [9:0], signed, c = 0..7
+0x100 +      ``SLOT[r][k]``  CFG   ``BLOCK_COL`` [2:0], ``X_EXP`` [7:4],
+0x20r + 4k                         ``Y_EXP`` [11:8], r = 0..3, k = 0..7
+0x200 + 8t   ``TYPE[t]``     CFG   ``ROW1`` [1:0], ``ROW2`` [3:2], ``SLOT1A`` [6:4],
+                                   ``SLOT1B`` [10:8], ``SLOT2A`` [14:12],
+                                   ``SLOT2B`` [18:16], t = 0..15
+0x204 + 8t   ``WEIGHT[t]``   CFG   ``W_REM`` [5:0], ``W_PAIR`` [13:8], signed,
+                                   four fraction bits (16 is 1.0)
+===========  ==============  ====  ===========================================
+
+``STATUS`` fields:
+
+- ``ENABLED`` mirrors ``CTRL.ENABLE``.
+- ``IDLE`` is 1 when no syndrome packet is partly received, the input buffer is
+  empty and the core holds no job. Results waiting in the output buffers do
+  not count.
+- ``BUSY`` is 1 while the core holds a job.
+- ``COMMITTING`` is 1 while a configuration is being validated.
+- ``ERROR`` holds the code of the last failed commit, and is cleared by a
+  successful one.
+
+With ``CLUSTER_ENABLE`` = 0, ``TYPES``, ``TYPE`` and ``WEIGHT`` read as 0
+and writes to them are answered OKAY and ignored.
+
+``PRIOR`` value −512 is used as −511. ``DAMPING`` is the fraction α in
+sixteenths. ``ITER_CAP`` may be 0, in which case only the prior check runs.
+
+Register access rules
+~~~~~~~~~~~~~~~~~~~~~
+
+- A write with ``WSTRB`` other than 0xF, to an offset that maps no register,
+  or to ``ID`` or ``STATUS`` gets SLVERR and changes nothing. A read of an
+  offset that maps no register gets SLVERR and data 0.
+- A write to a CFG register gets SLVERR and changes nothing unless
+  ``CTRL.ENABLE`` is 0 and the block is idle.
+- ``CTRL`` is always writable. A write that changes ``ENABLE`` from 0 to 1
+  while the block is not idle gets SLVERR and changes nothing, its ``ABORT``
+  bit included.
+- A write that changes ``ENABLE`` from 0 to 1 while idle starts a commit. The
+  configuration is validated and the derived values are computed, which takes
+  at most 2,000 cycles. The write response is held until the commit ends. On
+  success it is OKAY and ``ENABLE`` reads 1. On failure it is SLVERR,
+  ``ENABLE`` stays 0 and ``STATUS.ERROR`` holds the code.
+- Writing ``ENABLE`` = 1 while it is already 1 does not commit again.
+- Clearing ``ENABLE`` stops new packets from starting. A packet already
+  started is accepted through its ``TLAST``, and jobs already accepted are
+  decoded with the committed configuration.
+- A read and a write to the same register that are in flight together may be
+  ordered either way. A read issued after a write's response returns the
+  written value.
+
+Commit error codes
+~~~~~~~~~~~~~~~~~~
+
+The rules are checked in the order of the table, and the code of the first
+rule that fails is reported. Each rule is stated exactly in the algorithm
+notes.
+
+====  ================  ============================================================
+code  name              rule that failed
+====  ================  ============================================================
+1     ``LIFT``          1 ≤ l, m ≤ 12 and the lift folds into at most two words
+2     ``SHAPE``         1 ≤ ``BLOCK_ROWS`` ≤ 4 and 1 ≤ ``BLOCK_COLS`` ≤ 8
+3     ``SIZE``          at most 288 columns and 144 rows
+4     ``SLOT``          every used row has 1 ≤ d ≤ 8 and every used slot names a
+                        block column below ``BLOCK_COLS`` and exponents below l and m
+5     ``DUPLICATE``     no two slots of a row name the same block column and monomial
+6     ``BLOCK_MONO``    at most three slots of a row name one block column
+7     ``COL_WEIGHT``    at most four slots over all rows name one block column
+8     ``STORAGE``       posterior words ≤ 8, check words ≤ 4, edge entries ≤ 256
+9     ``TYPE_COUNT``    ``TYPES`` ≤ 16
+10    ``TYPE_SLOTS``    every type names two shared columns of two distinct checks
+11    ``TYPE_SHARE``    the two checks of a type share no other column
+12    ``TYPE_REPEAT``   no type repeats an earlier one or its mirror
+====  ================  ============================================================
+
+Syndrome stream
+---------------
+
+A job is one packet of ``ceil(rows / 64)`` beats, where rows is
+``BLOCK_ROWS`` · l · m. Bit b of beat k is the syndrome bit of check
+64k + b in natural order (see the algorithm notes). Bits past the last check
+are ignored. The tag is taken from ``tuser`` of the first beat.
+
+The block accepts the first beat of a packet only while ``CTRL.ENABLE`` is 1
+and the input buffer is free. The input buffer holds one complete job while
+the core decodes another. A packet whose ``TLAST`` comes early is a short
+packet. A packet with more beats than expected is accepted up to its
+``TLAST`` and is a long packet. Neither is decoded, and each gets a result
+with the error code below and a soft record, in order with the other jobs.
+
+Result stream
+-------------
+
+A result is one status beat followed by ``ceil(columns / 64)`` correction
+beats, where columns is ``BLOCK_COLS`` · l · m. ``tlast`` marks the last
+correction beat. ``tuser`` carries the tag on every beat.
+
+Status beat:
+
+=========  ===============  =======================================================
+bits       field            meaning
+=========  ===============  =======================================================
+[7:0]      ``TAG``          the job tag
+[8]        ``CONVERGED``    the correction reproduces the syndrome
+[9]        ``ABORTED``      the job was stopped by ``CTRL.ABORT``
+[11:10]    ``ERROR``        0 decoded, 1 short packet, 2 long packet
+[23:16]    ``ITERATIONS``   iterations behind the reported estimate (0 to 255)
+[32:24]    ``RESIDUAL``     weight of H·x̂ ⊕ s for the reported estimate
+others     0
+=========  ===============  =======================================================
+
+Bit b of correction beat k is the hard decision of column 64k + b in natural
+order, and bits past the last column are 0. A job with a packet error reports
+``CONVERGED`` = 0, ``ITERATIONS`` = 0, ``RESIDUAL`` = 0 and an all-zero
+correction. ``CONVERGED`` is 1 exactly when ``RESIDUAL`` is 0 on a decoded
+job, and ``ABORTED`` and ``CONVERGED`` are never both 1.
+
+Soft stream
+-----------
+
+When the soft output is built, every job also yields a soft record of
+``ceil(columns / 4)`` beats. Bits [16i + 15 : 16i] of beat k describe column
+4k + i: the posterior of the reported estimate saturated to 12 bits
+(signed, [11:0]) and the oscillation count ([15:12], saturating at 15).
+Fields past the last column are 0, and a job with a packet error sends an
+all-zero record. ``tlast`` marks the last beat and ``tuser`` the tag. The
+result and soft streams have independent backpressure.
+
+Jobs and ordering
+-----------------
+
+Jobs are decoded one at a time in arrival order. A finished job is packed
+into the output buffers, which hold one result and one soft record, so the
+next job decodes while the outputs are held by backpressure. The core stalls
+at the end of a job only while a buffer it needs is still occupied.
+
+Abort
+-----
+
+Writing ``CTRL`` with ``ABORT`` = 1 requests an abort of the job whose tag
+is ``ABORT_TAG``. The request is taken only when the core holds that job and
+the job's final check has not completed. Otherwise it is ignored. A taken
+request ends the job at the first check of an estimate that completes after
+it. If that check finds the estimate converged, the job ends normally with
+``ABORTED`` = 0. Otherwise the job ends with ``ABORTED`` = 1,
+``CONVERGED`` = 0, the checked estimate, its residual weight, its
+iteration count and, on the soft stream, its posteriors. A pending request
+is cleared when its job ends. Jobs behind an aborted job are not affected.
+
+Conflicts
+---------
+
+=====================================================  ===========================================
+requests that meet                                     outcome
+=====================================================  ===========================================
+read and write of one register in flight together      order free (see register access rules)
+CFG write while enabled or not idle                    SLVERR, no change
+``ENABLE`` 0 to 1 while not idle                       SLVERR, no change
+``ENABLE`` cleared in the middle of a packet           the packet is accepted through ``TLAST``
+``ABORT`` for a tag not in the core                    ignored
+``ABORT`` after the job's final check completed        ignored
+``ABORT`` and convergence at the same check            the job converges, ``ABORTED`` = 0
+second ``ABORT`` for a job with one pending            no further effect
+new packet while the input buffer holds a job          ``tready`` low until the buffer is free
+result ready while an output buffer is occupied        the core waits, nothing is dropped
+=====================================================  ===========================================

@@ -1,0 +1,246 @@
+Microarchitecture
+=================
+
+The block is seven units under ``ajk_top``. The host holds the registers and
+the stream buffers. Inside the core, a pipeline with fixed latencies and no
+backpressure runs from the sequencer's read beats through the message
+memories, the check units and the variable unit back into the posterior
+arrays. The sequencer spaces the beats so that nothing ever collides, and it
+stalls only at job start (no job waiting) and at job end (output buffers
+full).
+
+Widths, limits, register offsets and field positions are in
+``rtl/include/ajk_defs.vh``. Unless a width is given, ``L`` below is
+``LANES``.
+
+Units
+-----
+
+=============  ===============================================================
+unit           contents
+=============  ===============================================================
+``ajk_host``   AXI4-Lite register file, commit with validation and derived
+               configuration, syndrome input with a buffer for one job, result
+               and soft output buffers and streams
+``ajk_seq``    job and iteration control, active syndrome in check-word layout,
+               pass order for both schedules, read-beat issue, drain tracking,
+               early stop, iteration cap, abort, oscillation counters
+``ajk_msg``    edge-message memories (two banks, two planes), forward and
+               inverse shifters
+``ajk_cnu``    plain check lanes with forward and backward recursions
+``ajk_clu``    cluster check lanes, prefix memory, exchange, pair logic, weights
+``ajk_vnu``    posterior arrays, prior load, damping, weighting, accumulation,
+               sign snapshot
+``ajk_out``    syndrome engine, residual weight, result and soft record packing
+=============  ===============================================================
+
+Shared modules: ``ajk_shift`` (two-level shifter, forward or inverse),
+``ajk_boxplus``, ``ajk_maxstar``, ``ajk_corr``, ``ajk_ram_sp`` (single-port
+RAM wrapper) and ``ajk_reset_sync``.
+
+Derived configuration
+---------------------
+
+The host drives these from registers that change only during a commit, so
+they are static while any job is in the core. Arrays are flattened with
+index 0 in the low bits. Slot arrays are indexed by r·8 + k, type arrays by
+t.
+
+============================  ========  ===================================================
+signal                        width     meaning
+============================  ========  ===================================================
+``cfg_enable``                1         ``CTRL.ENABLE``
+``cfg_lift_l``                4         l
+``cfg_lift_m``                4         m
+``cfg_fold2``                 1         S = 2
+``cfg_lane_count``            7         N = G·m, lanes in use
+``cfg_lane_j``                L·4       position j of every lane within its group
+``cfg_block_rows``            3         block rows
+``cfg_block_cols``            4         block columns
+``cfg_columns``               9         columns
+``cfg_rows``                  8         checks
+``cfg_iter_cap``              8         ``ITER_CAP``
+``cfg_damping``               4         ``DAMPING``
+``cfg_layered``               1         ``LAYERED``
+``cfg_row_weight``            4·4       d of every block row
+``cfg_row_plain``             4         row is plain (used and named by no type)
+``cfg_plain_count``           3         number of plain rows
+``cfg_slot_bcol``             32·3      block column of every slot
+``cfg_slot_word_off``         32        r of every slot
+``cfg_slot_group_rot``        32·7      q·m of every slot, in lanes
+``cfg_slot_lane_rot``         32·4      b of every slot
+``cfg_prior``                 8·10      λ of every block column, −512 already replaced
+``cfg_type_count``            5         ``TYPES`` (0 when the cluster engine is not built)
+``cfg_type_row1``             16·2      R1
+``cfg_type_row2``             16·2      R2
+``cfg_type_slot1a`` … ``2b``  16·3      the four pair slots
+``cfg_type_w_rem``            16·6      ``W_REM``
+``cfg_type_w_pair``           16·6      ``W_PAIR``
+``cfg_type_xchg_word_off``    16        r of δ
+``cfg_type_xchg_group_rot``   16·7      q·m of δ, in lanes
+``cfg_type_xchg_lane_rot``    16·4      b of δ
+============================  ========  ===================================================
+
+The shift of a slot (or of δ) for check word w is word offset
+(w + r) mod S, group rotation q·m plus m when w + r ≥ S, taken modulo N, and
+lane rotation b. ``ajk_shift`` with ``INVERSE`` = 0 moves a column-layout word
+into check layout, and with ``INVERSE`` = 1 back.
+
+Host and sequencer
+------------------
+
+=====================  =====  ====  ===============================================
+signal                 from   width meaning
+=====================  =====  ====  ===============================================
+``host_job_valid``     host   1     a complete job waits in the input buffer
+``host_job_tag``       host   8     its tag
+``host_job_error``     host   2     0 decodable, 1 short, 2 long
+``host_job_syndrome``  host   144   its syndrome bits in natural order
+``seq_job_take``       seq    1     pulse, the job moves into the core
+``seq_busy``           seq    1     the core holds a job
+``host_abort_valid``   host   1     pulse, ``CTRL.ABORT`` written with 1
+``host_abort_tag``     host   8     ``CTRL.ABORT_TAG`` of that write
+=====================  =====  ====  ===============================================
+
+Read beats
+----------
+
+The sequencer issues at most one read beat a cycle. In the cycle of the beat
+(stage ``_rd``) the posterior word address goes to ``ajk_vnu``, and the edge
+address, shift and tag go to ``ajk_msg``. ``ajk_msg`` presents the beat to
+both check units ``AJK_MSG_RD_LAT`` cycles later.
+
+=======================  =====  ==========  ==========================================
+signal                   from   width       meaning
+=======================  =====  ==========  ==========================================
+``seq_rd_valid``         seq    1           read beat
+``seq_rd_post_word``     seq    3           posterior word to read
+``seq_rd_entry``         seq    8           edge entry to read
+``seq_rd_group_rot``     seq    7           group rotation in lanes
+``seq_rd_lane_rot``      seq    4           lane rotation
+``seq_rd_first_iter``    seq    1           first iteration, stored messages read as 0
+``seq_rd_tag``           seq    36          beat tag (fields below)
+``seq_rd_syndrome``      seq    L           syndrome bits of the beat's check word
+``seq_bank``             seq    1           bank read in this iteration, the other is written
+``vnu_rd_post``          vnu    L·17        the posterior word, one cycle after the beat
+``msg_beat_valid``       msg    1           beat at the check units
+``msg_beat_post``        msg    L·17        posterior word in check layout
+``msg_beat_old0``        msg    L·10        stored message, plane 0
+``msg_beat_old1``        msg    L·10        stored message, plane 1
+``msg_beat_tag``         msg    36          the beat's tag
+``msg_beat_syndrome``    msg    L           the beat's syndrome bits
+=======================  =====  ==========  ==========================================
+
+Tag fields (offsets in ``ajk_defs.vh``): kind (plain, collect, emit), side
+(0 for a word of R1, 1 for a word of R2), slot, check word within the row,
+type, first and last beat of the word, last beat of the drain group, and the
+write-back address (entry, posterior word, group and lane rotation).
+
+A plain row is read word by word, slots in ascending order. A cluster type
+is read in a collect pass (every word of R1, then of R2 when R2 ≠ R1, slots
+ascending) and an emit pass (the same words, slots descending), with at
+least ``AJK_CLU_EMIT_GAP`` cycles from the last collect beat to the first
+emit beat. The sequencer sets the drain flag (``PASS_LAST``) on the last beat
+that it must see accumulated before going on: the last beat of an iteration
+in flooding, and of every layer in layered.
+
+Spacing of plain words. The check unit emits a word in d cycles after its
+last collect beat. The sequencer starts word n + 1 no earlier than
+max(d_n, 2·d_n − d_(n+1)) cycles after the start of word n, so that two
+words are never emitted at once.
+
+Emit beats
+----------
+
+The check units send new messages to ``ajk_vnu``, at most one beat a cycle
+between them. ``ajk_cnu`` sends one plane with weight 16. ``ajk_clu`` sends
+up to two planes, with their weights.
+
+============================  ======  ======  =========================================
+signal                        from    width   meaning
+============================  ======  ======  =========================================
+``cnu_em_valid``              cnu     1       emit beat
+``cnu_em_new``                cnu     L·10    μnew, check layout
+``cnu_em_old``                cnu     L·10    μold of the same edges
+``cnu_em_entry``              cnu     8       edge entry
+``cnu_em_post_word``          cnu     3       posterior word
+``cnu_em_group_rot``          cnu     7       group rotation of the slot
+``cnu_em_lane_rot``           cnu     4       lane rotation of the slot
+``cnu_em_pass_last``          cnu     1       drain flag, on the word's last emit
+``clu_em_valid``              clu     1       emit beat
+``clu_em_new0``, ``_new1``    clu     L·10    μnew, planes 0 and 1
+``clu_em_old0``, ``_old1``    clu     L·10    μold, planes 0 and 1
+``clu_em_plane_en``           clu     2       planes carrying a message
+``clu_em_weight0``, ``_1``    clu     6       weight of each plane
+``clu_em_entry`` … ``_pass_last`` clu         as for cnu
+============================  ======  ======  =========================================
+
+``ajk_vnu`` damps each plane, writes the damped messages through
+``ajk_msg`` into the bank not being read, forms the contribution (flooding)
+or the difference of contributions (layered), sums the planes, has
+``ajk_msg`` rotate the sum back to column layout, and accumulates it into
+the posterior word. ``vnu_acc_last`` pulses in the cycle after the
+accumulation of a beat that carries the drain flag.
+
+Sequencer and variable unit
+---------------------------
+
+=====================  =====  ==========  ===============================================
+signal                 from   width       meaning
+=====================  =====  ==========  ===============================================
+``seq_job_start``      seq    1           pulse, load λ as Λ(0), clear touched and owner bits
+``seq_flood_swap``     seq    1           pulse, the accumulated array becomes current
+``seq_layer_end``      seq    1           pulse, touched words change owner
+``seq_snapshot``       seq    1           pulse, capture the sign bits of the current posteriors
+``vnu_acc_last``       vnu    1           pulse, drain-flagged beat accumulated
+``vnu_snap``           vnu    8·L         sign snapshot, valid the cycle after ``seq_snapshot``
+``vnu_post``           vnu    8·L·17      current posteriors, for the soft record
+=====================  =====  ==========  ===============================================
+
+Sequencer and output unit
+-------------------------
+
+==========================  =====  ========  ===========================================
+signal                      from   width     meaning
+==========================  =====  ========  ===========================================
+``seq_syndrome``            seq    4·L       active syndrome in check-word layout
+``seq_chk_start``           seq    1         pulse, check ``vnu_snap`` against the syndrome
+``out_chk_done``            out    1         pulse, check finished
+``out_chk_resid``           out    9         its residual weight
+``seq_done_valid``          seq    1         pulse, the job ends with the last checked estimate
+``seq_done_tag``            seq    8         tag
+``seq_done_iter``           seq    8         iterations behind the estimate
+``seq_done_aborted``        seq    1         aborted
+``seq_done_error``          seq    2         packet error (no decode, no check)
+``seq_osc_count``           seq    8·L·4     oscillation counts, fold layout
+``out_done_ready``          out    1         out and the output buffers can take a job end
+==========================  =====  ========  ===========================================
+
+``ajk_out`` keeps the snapshot under check apart from the last checked one,
+and packs the last checked one. Its residual weight goes with it.
+
+Output unit and host
+--------------------
+
+=======================  =====  ========  ================================================
+signal                   from   width     meaning
+=======================  =====  ========  ================================================
+``out_res_valid``        out    1         a packed result
+``out_res_status``       out    64        the status beat
+``out_res_correction``   out    288       the correction, natural order
+``host_res_ready``       host   1         the result buffer is free
+``out_soft_valid``       out    1         a packed soft record
+``out_soft_record``      out    288·16    the soft record, natural order
+``host_soft_ready``      host   1         the soft buffer is free
+=======================  =====  ========  ================================================
+
+The result and its soft record are handed over in the same cycle.
+
+Latency budget
+--------------
+
+For the one-type cluster acceptance code an iteration may take 28 cycles at
+most: seven collect beats, the exchange, seven emit beats and the write and
+accumulation pipeline. 20 iterations, 2 cycles of job start, 6 of final check
+and 6 result beats give at most 574 cycles from the last syndrome beat to the
+last result beat.
