@@ -1,0 +1,17 @@
+# Team tools behind make variables. Nothing outside this folder names them.
+
+# SIMULATION
+# $(SIM) FILES --top TOP --seed N runs at once and exits 1 on $error or a failed assertion
+SIM              ?= poppy sim
+# random start state for every register under the named module
+SIM_RANDOM_STATE  = --two-state=random:$(1) --two-state-module $(2)
+SIM_DEFINE        = -D$(1)
+SIM_PARAM         = -G$(1)
+
+# SYNTHESIS
+SYNTH            ?= gatesyn
+# structural check of the whole design: latches, loops, undriven and multiply driven nets
+ELAB_CHECK        = $(SYNTH) lint --top $(1) --rules chip --no-latches -f $(2)
+
+# EQUIVALENCE
+EQUIV            ?= eqcheck
