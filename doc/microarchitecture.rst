@@ -236,6 +236,25 @@ signal                   from   width     meaning
 
 The result and its soft record are handed over in the same cycle.
 
+Drain
+-----
+
+Every pipelined unit drives ``<unit>_idle`` (``msg_idle``, ``cnu_idle``,
+``clu_idle``, ``vnu_idle``), which is 1 when no beat is inside it. The
+sequencer ends a job, or drops a speculative iteration, only when its own
+issue has stopped and all four are 1, so that no beat of one job reaches the
+next.
+
+Clock and reset
+---------------
+
+Every unit has ``clk`` and ``rst_n``. ``rst_n`` is the synchronized reset
+from ``ajk_reset_sync``, asynchronous assert and synchronous release. Control
+state is reset. Datapath storage (posterior arrays, message memories, prefix
+memory, slot state) is not reset, because it is never read before it is
+written within a job. Each unit also takes the ``cfg_*`` signals it needs,
+by the names above.
+
 Latency budget
 --------------
 
