@@ -15,3 +15,10 @@ ELAB_CHECK        = $(SYNTH) lint --top $(1) --rules chip --no-latches -f $(2)
 
 # EQUIVALENCE
 EQUIV            ?= eqcheck
+
+# PRESENCE
+.PHONY: tools-check
+tools-check:
+	@for tool in poppy gatesyn eqcheck; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
