@@ -1,0 +1,45 @@
+# Ajka-GBP build and test entry points.
+
+SHELL       := /bin/bash
+BUILD       ?= build
+JOBS        ?= $(shell nproc)
+.DEFAULT_GOAL := all
+
+include tools/tools.mk
+
+RTL_F       := rtl/ajk.f
+TOP         := ajk_top
+BUILDS      := default no_cluster no_soft
+PARAMS_default    :=
+PARAMS_no_cluster := -GCLUSTER_ENABLE=0
+PARAMS_no_soft    := -GSOFT_OUTPUT_ENABLE=0
+
+.PHONY: all lint lint-verilator lint-slang test elab model clean
+
+all: lint test elab
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(foreach b,$(BUILDS),verilator --lint-only -Wall -Irtl/include rtl/lint_waivers.vlt \
+	  -f $(RTL_F) --top-module $(TOP) $(PARAMS_$(b)) && ) true
+	@echo "lint verilator: clean on $(BUILDS)"
+
+lint-slang:
+	$(foreach b,$(BUILDS),slang -Irtl/include -f $(RTL_F) --top $(TOP) $(PARAMS_$(b)) -Wextra && ) true
+	@echo "lint slang: clean on $(BUILDS)"
+
+# STRUCTURAL CHECK
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(call ELAB_CHECK,$(TOP),$(RTL_F)) > $(BUILD)/elab/elab.log 2>&1; \
+	  status=$$?; tail -n 20 $(BUILD)/elab/elab.log; exit $$status
+
+clean:
+	rm -rf $(BUILD)
+
+-include dv/model/model.mk
+-include dv/dv.mk
+-include dv/unit/clu/clu.mk
+-include tools/synth.mk
