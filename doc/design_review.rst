@@ -1,0 +1,147 @@
+Design review
+=============
+
+The plan was reviewed twice by readers who had no part in it and had only
+the requirements and the plan. Each finding below is a failing case that they
+worked through the plan, with its severity, the change it led to and the
+test or run that covers it. Test names refer to ``dv/tests/tests.list``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - Layered mode read its own updates. A cross-row cluster pass on two
+       12 × 6 rows re-reads 14 beats while r1's first accumulations land, so
+       r2's suffixes mixed two posterior states.
+     - serious
+     - Owner bit per posterior word. Reads come from the owner, accumulation
+       goes to the other array, and owners flip at the end of the layer.
+     - ``layered_cross_row``, ``layered_same_row_12x12``, ``layered_plain_9x9``
+   * - 2
+     - A cluster type whose checks share a third column (lift 4 × 1,
+       block 0 = 1 + x + x², block 1 = 1 + x², δ = x²) fed a column's own
+       input back to it.
+     - serious
+     - Commit rejects a type whose checks share a column outside the pair
+       (``TYPE_SHARE``).
+     - ``commit_rules``
+   * - 3
+     - An abort before the prior check reported the previous job's estimate
+       as converged, and an abort during a check paired an estimate with
+       another estimate's residual.
+     - serious
+     - Abort takes effect only when a check completes. The estimate under
+       check is kept apart from the last checked one, and an aborted job
+       never reports converged.
+     - ``abort``
+   * - 4
+     - ``ENABLE`` cleared after the first beat of a three-beat job left the
+       block busy, or turned the tail into a phantom job after a
+       reconfiguration.
+     - serious
+     - ``ENABLE`` gates only the first beat of a packet, and idle requires
+       that no packet is partly received.
+     - ``enable_mid_packet``
+   * - 5
+     - The edge memory was too small for twelve cluster types on a two-row
+       12 × 6 code.
+     - serious
+     - A cross-row type keeps its two roles on the two planes of the same
+       entries, and the banks have 256 entries.
+     - ``cluster_twelve_types``
+   * - 6
+     - 13-bit posteriors clipped, so the result depended on message order.
+     - minor
+     - 17-bit posteriors, with an assertion that none overflows.
+     - ``cluster_sixteen_saturating``
+   * - 7
+     - The syndrome reached no unit that used it.
+     - minor
+     - Read beats carry the syndrome bits of their check word, and the
+       output unit receives the syndrome words.
+     - every decode test
+   * - 8
+     - ``CTRL`` fell under the configuration write protection, so ``ABORT``
+       could never be written.
+     - minor
+     - ``CTRL`` is always writable, and ``ENABLE`` 0 to 1 gets SLVERR unless
+       the block is idle.
+     - ``register_access``
+   * - 9
+     - A soft record waiting under backpressure was repacked after a
+       reconfiguration.
+     - minor
+     - Both output records are packed in natural column order at job end.
+     - ``reconfigure_soft_waiting``
+   * - 10
+     - Halving the weights of every order-two offset was wrong, and a
+       mirrored repeat of a type passed the repeat check.
+     - minor
+     - Only a type equal to its own mirror names clusters twice, and repeats
+       are compared up to mirroring (``TYPE_REPEAT``).
+     - ``commit_rules``, ``cluster_self_mirror``
+   * - 11
+     - 9 × 9 with three block columns needed a ninth posterior word.
+     - minor
+     - Superseded by the 121-lane datapath (second review, case 3), on which
+       every lift folds into one or two words.
+     - ``decode_9x9``, ``commit_rules``
+   * - 12
+     - The 36-lane departure rested on plain BP alone.
+     - minor
+     - The lane count now rests on the cluster code and the lift limits, and
+       both acceptance codes are latency tests.
+     - ``latency_gross``, ``latency_cluster``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - A self-mirror type with halved weights stored its weighted message,
+       so each copy read the other's half back as outside evidence and a
+       column with no other check drifted.
+     - serious
+     - The stored message is the damped message before weighting. The
+       posterior receives the weighted contribution, and the extrinsic input
+       subtracts the unweighted message, in both schedules and both models.
+     - ``cluster_self_mirror`` and the model self-test
+   * - 2
+     - A 12 × 6 code with two same-row cluster types (A = 1 + x + x²,
+       B = 1 + y + y²) takes about 54 cycles an iteration, so 20 iterations
+       miss 575 cycles and the 600-cycle job interval.
+     - serious
+     - Not fixed. Types still run one after another. The limit is listed in
+       the known issues of the README with the per-type cost.
+     - ``latency_two_types`` (known issue)
+   * - 3
+     - Lifts 7 × 11, 11 × 7 and 11 × 11, and 16 types on 9 × 9, were
+       rejected by the 72-lane fold.
+     - serious
+     - 121 lanes. Every lift up to 12 × 12 folds into one or two words with
+       its axes ordered, and 8 posterior words and 256 edge entries hold
+       every configuration within the capacity limits.
+     - ``decode_11x11``, ``commit_rules``
+   * - 4
+     - ``ABORT`` named no job, so a late abort could stop the next job.
+     - serious
+     - ``ABORT`` carries the tag of its job. It is taken only while that job
+       is in the core and its final check has not completed.
+     - ``abort_wrong_tag``, ``abort_after_final_check``
