@@ -1,0 +1,320 @@
+// Host interface: registers, commit, syndrome input and output streams.
+
+module ajk_host #(
+    parameter integer LANES              = 121,
+    parameter integer CLUSTER_ENABLE     = 1,
+    parameter integer SOFT_OUTPUT_ENABLE = 1
+) (
+    input  wire                clk,
+    input  wire                rst_n,
+
+    // REGISTERS
+    input  wire                s_axil_awvalid,
+    output wire                s_axil_awready,
+    input  wire [11:0]         s_axil_awaddr,
+    input  wire [2:0]          s_axil_awprot,
+    input  wire                s_axil_wvalid,
+    output wire                s_axil_wready,
+    input  wire [31:0]         s_axil_wdata,
+    input  wire [3:0]          s_axil_wstrb,
+    output wire                s_axil_bvalid,
+    input  wire                s_axil_bready,
+    output wire [1:0]          s_axil_bresp,
+    input  wire                s_axil_arvalid,
+    output wire                s_axil_arready,
+    input  wire [11:0]         s_axil_araddr,
+    input  wire [2:0]          s_axil_arprot,
+    output wire                s_axil_rvalid,
+    input  wire                s_axil_rready,
+    output wire [31:0]         s_axil_rdata,
+    output wire [1:0]          s_axil_rresp,
+
+    // SYNDROME INPUT
+    input  wire                s_axis_synd_tvalid,
+    output wire                s_axis_synd_tready,
+    input  wire [63:0]         s_axis_synd_tdata,
+    input  wire [7:0]          s_axis_synd_tuser,
+    input  wire                s_axis_synd_tlast,
+
+    // RESULT OUTPUT
+    output wire                m_axis_res_tvalid,
+    input  wire                m_axis_res_tready,
+    output wire [63:0]         m_axis_res_tdata,
+    output wire [7:0]          m_axis_res_tuser,
+    output wire                m_axis_res_tlast,
+
+    // SOFT OUTPUT
+    output wire                m_axis_soft_tvalid,
+    input  wire                m_axis_soft_tready,
+    output wire [63:0]         m_axis_soft_tdata,
+    output wire [7:0]          m_axis_soft_tuser,
+    output wire                m_axis_soft_tlast,
+
+    // DERIVED CONFIGURATION
+    output wire                cfg_enable,
+    output wire [3:0]           cfg_lift_l,
+    output wire [3:0]           cfg_lift_m,
+    output wire                 cfg_fold2,
+    output wire [6:0]           cfg_lane_count,
+    output wire [LANES*4-1:0]   cfg_lane_j,
+    output wire [2:0]           cfg_block_rows,
+    output wire [3:0]           cfg_block_cols,
+    output wire [8:0]           cfg_columns,
+    output wire [7:0]           cfg_rows,
+    output wire [7:0]           cfg_iter_cap,
+    output wire [3:0]           cfg_damping,
+    output wire                 cfg_layered,
+    output wire [15:0]          cfg_row_weight,
+    output wire [3:0]           cfg_row_plain,
+    output wire [2:0]           cfg_plain_count,
+    output wire [32*3-1:0]      cfg_slot_bcol,
+    output wire [31:0]          cfg_slot_word_off,
+    output wire [32*7-1:0]      cfg_slot_group_rot,
+    output wire [32*4-1:0]      cfg_slot_lane_rot,
+    output wire [8*10-1:0]      cfg_prior,
+    output wire [4:0]           cfg_type_count,
+    output wire [16*2-1:0]      cfg_type_row1,
+    output wire [16*2-1:0]      cfg_type_row2,
+    output wire [16*3-1:0]      cfg_type_slot1a,
+    output wire [16*3-1:0]      cfg_type_slot1b,
+    output wire [16*3-1:0]      cfg_type_slot2a,
+    output wire [16*3-1:0]      cfg_type_slot2b,
+    output wire [16*6-1:0]      cfg_type_w_rem,
+    output wire [16*6-1:0]      cfg_type_w_pair,
+    output wire [15:0]          cfg_type_xchg_word_off,
+    output wire [16*7-1:0]      cfg_type_xchg_group_rot,
+    output wire [16*4-1:0]      cfg_type_xchg_lane_rot,
+
+    // SEQUENCER
+    output wire                host_job_valid,
+    output wire [7:0]          host_job_tag,
+    output wire [1:0]          host_job_error,
+    output wire [143:0]        host_job_syndrome,
+    input  wire                seq_job_take,
+    input  wire                seq_busy,
+    output wire                host_abort_valid,
+    output wire [7:0]          host_abort_tag,
+
+    // OUTPUT UNIT
+    input  wire                out_res_valid,
+    input  wire [63:0]         out_res_status,
+    input  wire [287:0]        out_res_correction,
+    output wire                host_res_ready,
+    input  wire                out_soft_valid,
+    input  wire [288*16-1:0]   out_soft_record,
+    output wire                host_soft_ready
+);
+
+    // RAW CONFIGURATION
+    wire [3:0]           regs_lift_l;
+    wire [3:0]           regs_lift_m;
+    wire [2:0]           regs_block_rows;
+    wire [3:0]           regs_block_cols;
+    wire [7:0]           regs_iter_cap;
+    wire [3:0]           regs_damping;
+    wire                 regs_layered;
+    wire [4:0]           regs_type_count;
+    wire [15:0]          regs_row_weight;
+    wire [8*10-1:0]      regs_prior;
+    wire [32*3-1:0]      regs_slot_bcol;
+    wire [32*4-1:0]      regs_slot_x_exp;
+    wire [32*4-1:0]      regs_slot_y_exp;
+    wire [16*2-1:0]      regs_type_row1;
+    wire [16*2-1:0]      regs_type_row2;
+    wire [16*3-1:0]      regs_type_slot1a;
+    wire [16*3-1:0]      regs_type_slot1b;
+    wire [16*3-1:0]      regs_type_slot2a;
+    wire [16*3-1:0]      regs_type_slot2b;
+    wire [16*6-1:0]      regs_type_w_rem;
+    wire [16*6-1:0]      regs_type_w_pair;
+
+    // COMMIT HANDSHAKE
+    wire        regs_commit_start;
+    wire        commit_done;
+    wire [3:0]  commit_error;
+
+    // INPUT STATE
+    wire        input_receiving;
+    wire        input_full;
+    reg         take_q;
+
+    wire        unused_prot = ^{s_axil_awprot, s_axil_arprot};
+
+    // IDLE
+    // A taken job counts as busy for one more cycle, in case the sequencer
+    // raises seq_busy the cycle after seq_job_take.
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) take_q <= 1'b0;
+        else take_q <= seq_job_take;
+    end
+
+    wire host_idle = !input_receiving && !input_full && !seq_busy && !take_q;
+
+    // REGISTER FILE
+    ajk_host_regs #(
+        .LANES             (LANES),
+        .CLUSTER_ENABLE    (CLUSTER_ENABLE),
+        .SOFT_OUTPUT_ENABLE(SOFT_OUTPUT_ENABLE)
+    ) u_regs (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .s_axil_awvalid    (s_axil_awvalid),
+        .s_axil_awready    (s_axil_awready),
+        .s_axil_awaddr     (s_axil_awaddr),
+        .s_axil_wvalid     (s_axil_wvalid),
+        .s_axil_wready     (s_axil_wready),
+        .s_axil_wdata      (s_axil_wdata),
+        .s_axil_wstrb      (s_axil_wstrb),
+        .s_axil_bvalid     (s_axil_bvalid),
+        .s_axil_bready     (s_axil_bready),
+        .s_axil_bresp      (s_axil_bresp),
+        .s_axil_arvalid    (s_axil_arvalid),
+        .s_axil_arready    (s_axil_arready),
+        .s_axil_araddr     (s_axil_araddr),
+        .s_axil_rvalid     (s_axil_rvalid),
+        .s_axil_rready     (s_axil_rready),
+        .s_axil_rdata      (s_axil_rdata),
+        .s_axil_rresp      (s_axil_rresp),
+        .host_idle         (host_idle),
+        .seq_busy          (seq_busy),
+        .regs_commit_start (regs_commit_start),
+        .commit_done       (commit_done),
+        .commit_error      (commit_error),
+        .regs_enable       (cfg_enable),
+        .host_abort_valid  (host_abort_valid),
+        .host_abort_tag    (host_abort_tag),
+        .regs_lift_l            (regs_lift_l),
+        .regs_lift_m            (regs_lift_m),
+        .regs_block_rows        (regs_block_rows),
+        .regs_block_cols        (regs_block_cols),
+        .regs_iter_cap          (regs_iter_cap),
+        .regs_damping           (regs_damping),
+        .regs_layered           (regs_layered),
+        .regs_type_count        (regs_type_count),
+        .regs_row_weight        (regs_row_weight),
+        .regs_prior             (regs_prior),
+        .regs_slot_bcol         (regs_slot_bcol),
+        .regs_slot_x_exp        (regs_slot_x_exp),
+        .regs_slot_y_exp        (regs_slot_y_exp),
+        .regs_type_row1         (regs_type_row1),
+        .regs_type_row2         (regs_type_row2),
+        .regs_type_slot1a       (regs_type_slot1a),
+        .regs_type_slot1b       (regs_type_slot1b),
+        .regs_type_slot2a       (regs_type_slot2a),
+        .regs_type_slot2b       (regs_type_slot2b),
+        .regs_type_w_rem        (regs_type_w_rem),
+        .regs_type_w_pair       (regs_type_w_pair)
+    );
+
+    // COMMIT
+    ajk_host_commit #(
+        .LANES         (LANES),
+        .CLUSTER_ENABLE(CLUSTER_ENABLE)
+    ) u_commit (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .regs_commit_start(regs_commit_start),
+        .commit_done      (commit_done),
+        .commit_error     (commit_error),
+        .regs_lift_l            (regs_lift_l),
+        .regs_lift_m            (regs_lift_m),
+        .regs_block_rows        (regs_block_rows),
+        .regs_block_cols        (regs_block_cols),
+        .regs_iter_cap          (regs_iter_cap),
+        .regs_damping           (regs_damping),
+        .regs_layered           (regs_layered),
+        .regs_type_count        (regs_type_count),
+        .regs_row_weight        (regs_row_weight),
+        .regs_prior             (regs_prior),
+        .regs_slot_bcol         (regs_slot_bcol),
+        .regs_slot_x_exp        (regs_slot_x_exp),
+        .regs_slot_y_exp        (regs_slot_y_exp),
+        .regs_type_row1         (regs_type_row1),
+        .regs_type_row2         (regs_type_row2),
+        .regs_type_slot1a       (regs_type_slot1a),
+        .regs_type_slot1b       (regs_type_slot1b),
+        .regs_type_slot2a       (regs_type_slot2a),
+        .regs_type_slot2b       (regs_type_slot2b),
+        .regs_type_w_rem        (regs_type_w_rem),
+        .regs_type_w_pair       (regs_type_w_pair),
+        .cfg_lift_l             (cfg_lift_l),
+        .cfg_lift_m             (cfg_lift_m),
+        .cfg_fold2              (cfg_fold2),
+        .cfg_lane_count         (cfg_lane_count),
+        .cfg_lane_j             (cfg_lane_j),
+        .cfg_block_rows         (cfg_block_rows),
+        .cfg_block_cols         (cfg_block_cols),
+        .cfg_columns            (cfg_columns),
+        .cfg_rows               (cfg_rows),
+        .cfg_iter_cap           (cfg_iter_cap),
+        .cfg_damping            (cfg_damping),
+        .cfg_layered            (cfg_layered),
+        .cfg_row_weight         (cfg_row_weight),
+        .cfg_row_plain          (cfg_row_plain),
+        .cfg_plain_count        (cfg_plain_count),
+        .cfg_slot_bcol          (cfg_slot_bcol),
+        .cfg_slot_word_off      (cfg_slot_word_off),
+        .cfg_slot_group_rot     (cfg_slot_group_rot),
+        .cfg_slot_lane_rot      (cfg_slot_lane_rot),
+        .cfg_prior              (cfg_prior),
+        .cfg_type_count         (cfg_type_count),
+        .cfg_type_row1          (cfg_type_row1),
+        .cfg_type_row2          (cfg_type_row2),
+        .cfg_type_slot1a        (cfg_type_slot1a),
+        .cfg_type_slot1b        (cfg_type_slot1b),
+        .cfg_type_slot2a        (cfg_type_slot2a),
+        .cfg_type_slot2b        (cfg_type_slot2b),
+        .cfg_type_w_rem         (cfg_type_w_rem),
+        .cfg_type_w_pair        (cfg_type_w_pair),
+        .cfg_type_xchg_word_off (cfg_type_xchg_word_off),
+        .cfg_type_xchg_group_rot(cfg_type_xchg_group_rot),
+        .cfg_type_xchg_lane_rot (cfg_type_xchg_lane_rot)
+    );
+
+    // SYNDROME INPUT
+    ajk_host_input u_input (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .s_axis_synd_tvalid(s_axis_synd_tvalid),
+        .s_axis_synd_tready(s_axis_synd_tready),
+        .s_axis_synd_tdata (s_axis_synd_tdata),
+        .s_axis_synd_tuser (s_axis_synd_tuser),
+        .s_axis_synd_tlast (s_axis_synd_tlast),
+        .cfg_enable        (cfg_enable),
+        .cfg_rows          (cfg_rows),
+        .host_job_valid    (host_job_valid),
+        .host_job_tag      (host_job_tag),
+        .host_job_error    (host_job_error),
+        .host_job_syndrome (host_job_syndrome),
+        .seq_job_take      (seq_job_take),
+        .input_receiving   (input_receiving),
+        .input_full        (input_full)
+    );
+
+    // OUTPUT STREAMS
+    ajk_host_output #(
+        .SOFT_OUTPUT_ENABLE(SOFT_OUTPUT_ENABLE)
+    ) u_output (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .cfg_columns       (cfg_columns),
+        .out_res_valid     (out_res_valid),
+        .out_res_status    (out_res_status),
+        .out_res_correction(out_res_correction),
+        .host_res_ready    (host_res_ready),
+        .out_soft_valid    (out_soft_valid),
+        .out_soft_record   (out_soft_record),
+        .host_soft_ready   (host_soft_ready),
+        .m_axis_res_tvalid (m_axis_res_tvalid),
+        .m_axis_res_tready (m_axis_res_tready),
+        .m_axis_res_tdata  (m_axis_res_tdata),
+        .m_axis_res_tuser  (m_axis_res_tuser),
+        .m_axis_res_tlast  (m_axis_res_tlast),
+        .m_axis_soft_tvalid(m_axis_soft_tvalid),
+        .m_axis_soft_tready(m_axis_soft_tready),
+        .m_axis_soft_tdata (m_axis_soft_tdata),
+        .m_axis_soft_tuser (m_axis_soft_tuser),
+        .m_axis_soft_tlast (m_axis_soft_tlast)
+    );
+
+endmodule

@@ -1,0 +1,651 @@
+// Configuration commit: rule checks in order and the derived configuration.
+
+module ajk_host_commit #(
+    parameter integer LANES          = 121,
+    parameter integer CLUSTER_ENABLE = 1
+) (
+    input  wire                clk,
+    input  wire                rst_n,
+
+    // HANDSHAKE
+    input  wire                regs_commit_start,
+    output wire                commit_done,
+    output wire [3:0]          commit_error,
+
+    // RAW CONFIGURATION
+    input  wire [3:0]          regs_lift_l,
+    input  wire [3:0]          regs_lift_m,
+    input  wire [2:0]          regs_block_rows,
+    input  wire [3:0]          regs_block_cols,
+    input  wire [7:0]          regs_iter_cap,
+    input  wire [3:0]          regs_damping,
+    input  wire                regs_layered,
+    input  wire [4:0]          regs_type_count,
+    input  wire [15:0]         regs_row_weight,
+    input  wire [8*10-1:0]     regs_prior,
+    input  wire [32*3-1:0]     regs_slot_bcol,
+    input  wire [32*4-1:0]     regs_slot_x_exp,
+    input  wire [32*4-1:0]     regs_slot_y_exp,
+    input  wire [16*2-1:0]     regs_type_row1,
+    input  wire [16*2-1:0]     regs_type_row2,
+    input  wire [16*3-1:0]     regs_type_slot1a,
+    input  wire [16*3-1:0]     regs_type_slot1b,
+    input  wire [16*3-1:0]     regs_type_slot2a,
+    input  wire [16*3-1:0]     regs_type_slot2b,
+    input  wire [16*6-1:0]     regs_type_w_rem,
+    input  wire [16*6-1:0]     regs_type_w_pair,
+
+    // DERIVED CONFIGURATION
+    output reg  [3:0]          cfg_lift_l,
+    output reg  [3:0]          cfg_lift_m,
+    output reg                 cfg_fold2,
+    output reg  [6:0]          cfg_lane_count,
+    output reg  [LANES*4-1:0]  cfg_lane_j,
+    output reg  [2:0]          cfg_block_rows,
+    output reg  [3:0]          cfg_block_cols,
+    output reg  [8:0]          cfg_columns,
+    output reg  [7:0]          cfg_rows,
+    output reg  [7:0]          cfg_iter_cap,
+    output reg  [3:0]          cfg_damping,
+    output reg                 cfg_layered,
+    output reg  [15:0]         cfg_row_weight,
+    output reg  [3:0]          cfg_row_plain,
+    output reg  [2:0]          cfg_plain_count,
+    output reg  [32*3-1:0]     cfg_slot_bcol,
+    output reg  [31:0]         cfg_slot_word_off,
+    output reg  [32*7-1:0]     cfg_slot_group_rot,
+    output reg  [32*4-1:0]     cfg_slot_lane_rot,
+    output reg  [8*10-1:0]     cfg_prior,
+    output reg  [4:0]          cfg_type_count,
+    output reg  [16*2-1:0]     cfg_type_row1,
+    output reg  [16*2-1:0]     cfg_type_row2,
+    output reg  [16*3-1:0]     cfg_type_slot1a,
+    output reg  [16*3-1:0]     cfg_type_slot1b,
+    output reg  [16*3-1:0]     cfg_type_slot2a,
+    output reg  [16*3-1:0]     cfg_type_slot2b,
+    output reg  [16*6-1:0]     cfg_type_w_rem,
+    output reg  [16*6-1:0]     cfg_type_w_pair,
+    output reg  [15:0]         cfg_type_xchg_word_off,
+    output reg  [16*7-1:0]     cfg_type_xchg_group_rot,
+    output reg  [16*4-1:0]     cfg_type_xchg_lane_rot
+);
+
+`include "ajk_defs.vh"
+
+    localparam integer SLOTS        = AJK_MAX_BLOCK_ROWS * AJK_MAX_SLOTS;
+    localparam integer SLOT_FIELD_W = AJK_BCOL_W + 2 * AJK_LIFT_W;
+    localparam integer ROW_FIELDS_W = AJK_MAX_SLOTS * SLOT_FIELD_W;
+    localparam         HAS_CLUSTER  = (CLUSTER_ENABLE != 0);
+    localparam integer LANE_INDEX_W = $clog2(LANES + 1);
+    localparam integer LANE_LAST    = LANES - 1;
+    localparam integer RULES        = 12;
+    localparam [9:0]   PRIOR_MIN    = 10'h200;  // -512, used as -511
+    localparam [7:0]   LANE_LIMIT   = LANES[7:0];
+    localparam [3:0]   LIFT_MAX     = AJK_MAX_LIFT[3:0];
+    localparam [2:0]   ROWS_MAX     = AJK_MAX_BLOCK_ROWS[2:0];
+    localparam [3:0]   COLS_MAX     = AJK_MAX_BLOCK_COLS[3:0];
+    localparam [3:0]   WEIGHT_MAX   = AJK_MAX_SLOTS[3:0];
+    localparam [11:0]  COLUMNS_MAX  = AJK_MAX_COLUMNS[11:0];
+    localparam [10:0]  CHECKS_MAX   = AJK_MAX_ROWS[10:0];
+    localparam [1:0]   MONO_MAX     = AJK_MAX_BLOCK_MONO[1:0];
+    localparam [2:0]   COL_WEIGHT_MAX = AJK_MAX_COL_WEIGHT[2:0];
+    localparam [4:0]   TYPES_MAX    = AJK_MAX_TYPES[4:0];
+    localparam [9:0]   PRIOR_FLOOR  = 10'h201;
+
+    // states
+    localparam [3:0] CMT_IDLE       = 4'd0;
+    localparam [3:0] CMT_GEOMETRY   = 4'd1;
+    localparam [3:0] CMT_SIZE       = 4'd2;
+    localparam [3:0] CMT_LANE       = 4'd3;
+    localparam [3:0] CMT_SLOT       = 4'd4;
+    localparam [3:0] CMT_TYPE_FETCH = 4'd5;
+    localparam [3:0] CMT_TYPE_SLOTS = 4'd6;
+    localparam [3:0] CMT_TYPE_CHECK = 4'd7;
+    localparam [3:0] CMT_TYPE_SHARE = 4'd8;
+    localparam [3:0] CMT_PLAIN      = 4'd9;
+    localparam [3:0] CMT_RESULT     = 4'd10;
+
+    // (a - b) mod n for a, b below n
+    function [3:0] sub_mod;
+        input [3:0] a;
+        input [3:0] b;
+        input [3:0] n;
+        reg   [4:0] diff;
+        begin
+            diff    = {1'b0, a} - {1'b0, b};
+            sub_mod = diff[4] ? (diff[3:0] + n) : diff[3:0];
+        end
+    endfunction
+
+    // equal sets of slot pairs on equal rows
+    function type_equal;
+        input [1:0] a_row1;
+        input [1:0] a_row2;
+        input [2:0] a_1a;
+        input [2:0] a_1b;
+        input [2:0] a_2a;
+        input [2:0] a_2b;
+        input [1:0] b_row1;
+        input [1:0] b_row2;
+        input [2:0] b_1a;
+        input [2:0] b_1b;
+        input [2:0] b_2a;
+        input [2:0] b_2b;
+        begin
+            type_equal = (a_row1 == b_row1) && (a_row2 == b_row2) &&
+                (((a_1a == b_1a) && (a_2a == b_2a) && (a_1b == b_1b) && (a_2b == b_2b)) ||
+                 ((a_1a == b_1b) && (a_2a == b_2b) && (a_1b == b_1a) && (a_2b == b_2a)));
+        end
+    endfunction
+
+    reg  [3:0]            state_q;
+    reg  [RULES:1]        fail_q;
+    reg                   done_q;
+
+    wire                  start = (state_q == CMT_IDLE) && regs_commit_start;
+
+    // GEOMETRY
+    wire [7:0] lift_area  = regs_lift_l * regs_lift_m;
+    wire [7:0] half_area  = {1'b0, regs_lift_l[3:1]} * {4'd0, regs_lift_m};
+    wire       fold1_fits = (lift_area <= LANE_LIMIT);
+    wire       fold2_fits = !regs_lift_l[0] && (half_area <= LANE_LIMIT);
+    wire       lift_bad   = (regs_lift_l == 4'd0) || (regs_lift_l > LIFT_MAX) ||
+                            (regs_lift_m == 4'd0) || (regs_lift_m > LIFT_MAX) ||
+                            !(fold1_fits || fold2_fits);
+    wire       shape_bad  = (regs_block_rows == 3'd0) || (regs_block_rows > ROWS_MAX) ||
+                            (regs_block_cols == 4'd0) || (regs_block_cols > COLS_MAX);
+
+    reg  [7:0]  area_q;
+    reg         storage_words_bad_q;
+
+    wire [11:0] column_total = regs_block_cols * area_q;
+    wire [10:0] row_total    = regs_block_rows * area_q;
+    wire        size_bad     = (column_total > COLUMNS_MAX) || (row_total > CHECKS_MAX);
+    wire        words_bad    = cfg_fold2 ?
+        ((regs_block_cols > 4'd4) || (regs_block_rows > 3'd2)) :
+        ((regs_block_cols > 4'd8) || (regs_block_rows > 3'd4));
+
+    // LANE POSITIONS
+    reg  [LANE_INDEX_W-1:0] lane_index_q;
+    reg  [3:0]              lane_pos_q;
+
+    wire lane_in_use = ({1'b0, lane_index_q} < {{(LANE_INDEX_W + 1 - 7) {1'b0}}, cfg_lane_count});
+    wire lane_last   = (lane_index_q == LANE_LAST[LANE_INDEX_W-1:0]);
+
+    // SLOT WALK, FETCH
+    reg  [5:0]  slot_index_q;
+    reg         slot_a_valid_q;
+    reg  [2:0]  slot_a_k_q;
+    reg         slot_a_row_used_q;
+    reg  [3:0]  slot_a_weight_q;
+    reg  [2:0]  slot_a_bcol_q;
+    reg  [3:0]  slot_a_x_q;
+    reg  [3:0]  slot_a_y_q;
+
+    wire [4:0]  slot_fetch = slot_index_q[4:0];
+    wire [1:0]  slot_fetch_row = slot_fetch[4:3];
+
+    // SLOT WALK, CHECK
+    reg  [SLOT_FIELD_W-1:0] history_q [0:AJK_MAX_SLOTS-2];  // earlier slots of the row, latest first
+    reg  [1:0]              mono_count_q [0:AJK_MAX_BLOCK_COLS-1];
+    reg  [2:0]              col_count_q  [0:AJK_MAX_BLOCK_COLS-1];
+
+    wire [SLOT_FIELD_W-1:0] slot_b_field = {slot_a_y_q, slot_a_x_q, slot_a_bcol_q};
+    wire slot_b_used = slot_a_valid_q && slot_a_row_used_q && ({1'b0, slot_a_k_q} < slot_a_weight_q);
+    wire slot_b_weight_bad = slot_a_valid_q && slot_a_row_used_q && (slot_a_k_q == 3'd0) &&
+        ((slot_a_weight_q == 4'd0) || (slot_a_weight_q > WEIGHT_MAX));
+    wire slot_b_range_bad = slot_b_used && (({1'b0, slot_a_bcol_q} >= regs_block_cols) ||
+        (slot_a_x_q >= regs_lift_l) || (slot_a_y_q >= regs_lift_m));
+
+    reg  [AJK_MAX_SLOTS-2:0]      slot_b_dup_hit;
+    reg  [1:0]                    slot_b_mono_base [0:AJK_MAX_BLOCK_COLS-1];
+    integer earlier;
+    integer column;
+
+    always @(*) begin
+        for (earlier = 0; earlier < AJK_MAX_SLOTS - 1; earlier = earlier + 1) begin
+            slot_b_dup_hit[earlier] = (earlier < slot_a_k_q) && (history_q[earlier] == slot_b_field);
+        end
+        for (column = 0; column < AJK_MAX_BLOCK_COLS; column = column + 1) begin
+            slot_b_mono_base[column] = (slot_a_k_q == 3'd0) ? 2'd0 : mono_count_q[column];
+        end
+    end
+
+    wire       slot_b_dup_bad  = slot_b_used && (|slot_b_dup_hit);
+    wire       slot_b_mono_bad = slot_b_used && (slot_b_mono_base[slot_a_bcol_q] == MONO_MAX);
+    wire       slot_b_col_bad  = slot_b_used && (col_count_q[slot_a_bcol_q] == COL_WEIGHT_MAX);
+
+    wire       slot_b_word_off = cfg_fold2 && slot_a_x_q[0];
+    wire [3:0] slot_b_quotient = cfg_fold2 ? {1'b0, slot_a_x_q[3:1]} : slot_a_x_q;
+    wire [6:0] slot_b_group    = {3'd0, slot_b_quotient} * {3'd0, regs_lift_m};
+
+    // TYPE WALK
+    reg  [3:0]              type_index_q;
+    reg                     tf_used_q;
+    reg  [1:0]              tf_row1_q;
+    reg  [1:0]              tf_row2_q;
+    reg  [2:0]              tf_1a_q;
+    reg  [2:0]              tf_1b_q;
+    reg  [2:0]              tf_2a_q;
+    reg  [2:0]              tf_2b_q;
+    reg  [ROW_FIELDS_W-1:0] tf_row1_fields_q;
+    reg  [ROW_FIELDS_W-1:0] tf_row2_fields_q;
+    reg  [3:0]              tf_weight1_q;
+    reg  [3:0]              tf_weight2_q;
+    reg                     tf_rows_used_q;
+    reg  [3:0]              delta_x_q;
+    reg  [3:0]              delta_y_q;
+    reg  [2:0]              share_k1_q;
+    reg  [AJK_MAX_BLOCK_ROWS-1:0] named_q;
+
+    // raw slot fields in row-major order
+    wire [SLOT_FIELD_W*SLOTS-1:0] slot_fields;
+    genvar slot;
+    generate
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot_fields
+            assign slot_fields[slot*SLOT_FIELD_W+:SLOT_FIELD_W] = {
+                regs_slot_y_exp[slot*4+:4], regs_slot_x_exp[slot*4+:4], regs_slot_bcol[slot*3+:3]
+            };
+        end
+    endgenerate
+
+    wire [1:0] fetch_row1 = regs_type_row1[type_index_q*2+:2];
+    wire [1:0] fetch_row2 = regs_type_row2[type_index_q*2+:2];
+
+    wire [SLOT_FIELD_W-1:0] pair_1a = tf_row1_fields_q[tf_1a_q*SLOT_FIELD_W+:SLOT_FIELD_W];
+    wire [SLOT_FIELD_W-1:0] pair_1b = tf_row1_fields_q[tf_1b_q*SLOT_FIELD_W+:SLOT_FIELD_W];
+    wire [SLOT_FIELD_W-1:0] pair_2a = tf_row2_fields_q[tf_2a_q*SLOT_FIELD_W+:SLOT_FIELD_W];
+    wire [SLOT_FIELD_W-1:0] pair_2b = tf_row2_fields_q[tf_2b_q*SLOT_FIELD_W+:SLOT_FIELD_W];
+
+    wire [3:0] delta_x_a = sub_mod(pair_1a[6:3], pair_2a[6:3], regs_lift_l);
+    wire [3:0] delta_y_a = sub_mod(pair_1a[10:7], pair_2a[10:7], regs_lift_m);
+    wire [3:0] delta_x_b = sub_mod(pair_1b[6:3], pair_2b[6:3], regs_lift_l);
+    wire [3:0] delta_y_b = sub_mod(pair_1b[10:7], pair_2b[10:7], regs_lift_m);
+
+    wire type_slots_good = tf_rows_used_q &&
+        ({1'b0, tf_1a_q} < tf_weight1_q) && ({1'b0, tf_1b_q} < tf_weight1_q) &&
+        ({1'b0, tf_2a_q} < tf_weight2_q) && ({1'b0, tf_2b_q} < tf_weight2_q) &&
+        (tf_1a_q != tf_1b_q) && (tf_2a_q != tf_2b_q) &&
+        (pair_1a[2:0] == pair_2a[2:0]) && (pair_1b[2:0] == pair_2b[2:0]) &&
+        (delta_x_a == delta_x_b) && (delta_y_a == delta_y_b) &&
+        ((tf_row1_q != tf_row2_q) || (delta_x_a != 4'd0) || (delta_y_a != 4'd0));
+    wire type_slots_bad = tf_used_q && !type_slots_good;
+
+    wire       xchg_word_off = cfg_fold2 && delta_x_a[0];
+    wire [3:0] xchg_quotient = cfg_fold2 ? {1'b0, delta_x_a[3:1]} : delta_x_a;
+    wire [6:0] xchg_group    = {3'd0, xchg_quotient} * {3'd0, regs_lift_m};
+
+    // repeat against every earlier type
+    reg  [AJK_MAX_TYPES-1:0] repeat_hit;
+    integer other;
+
+    always @(*) begin
+        for (other = 0; other < AJK_MAX_TYPES; other = other + 1) begin
+            repeat_hit[other] = (other < type_index_q) && (
+                type_equal(tf_row1_q, tf_row2_q, tf_1a_q, tf_1b_q, tf_2a_q, tf_2b_q,
+                           regs_type_row1[other*2+:2], regs_type_row2[other*2+:2],
+                           regs_type_slot1a[other*3+:3], regs_type_slot1b[other*3+:3],
+                           regs_type_slot2a[other*3+:3], regs_type_slot2b[other*3+:3]) ||
+                type_equal(tf_row1_q, tf_row2_q, tf_1a_q, tf_1b_q, tf_2a_q, tf_2b_q,
+                           regs_type_row2[other*2+:2], regs_type_row1[other*2+:2],
+                           regs_type_slot2a[other*3+:3], regs_type_slot2b[other*3+:3],
+                           regs_type_slot1a[other*3+:3], regs_type_slot1b[other*3+:3]));
+        end
+    end
+
+    wire type_repeat_bad = tf_used_q && (|repeat_hit);
+
+    // shared columns of the two checks, one slot of R1 against every slot of R2
+    wire [SLOT_FIELD_W-1:0] share_f1   = tf_row1_fields_q[share_k1_q*SLOT_FIELD_W+:SLOT_FIELD_W];
+    wire                    share_used1 = ({1'b0, share_k1_q} < tf_weight1_q);
+    reg  [AJK_MAX_SLOTS-1:0] share_hit;
+    reg  [SLOT_FIELD_W-1:0]  share_f2;
+    integer k2;
+
+    always @(*) begin
+        share_f2 = {SLOT_FIELD_W{1'b0}};
+        for (k2 = 0; k2 < AJK_MAX_SLOTS; k2 = k2 + 1) begin
+            share_f2 = tf_row2_fields_q[k2*SLOT_FIELD_W+:SLOT_FIELD_W];
+            share_hit[k2] = (k2 < tf_weight2_q) && (share_f1[2:0] == share_f2[2:0]) &&
+                (sub_mod(share_f1[6:3], share_f2[6:3], regs_lift_l) == delta_x_q) &&
+                (sub_mod(share_f1[10:7], share_f2[10:7], regs_lift_m) == delta_y_q) &&
+                !(((share_k1_q == tf_1a_q) && (k2[2:0] == tf_2a_q)) ||
+                  ((share_k1_q == tf_1b_q) && (k2[2:0] == tf_2b_q)));
+        end
+    end
+
+    wire type_share_bad = tf_used_q && share_used1 && (|share_hit);
+
+    // PLAIN ROWS AND RESULT
+    reg  [AJK_MAX_BLOCK_ROWS-1:0] rows_used;
+    integer row;
+
+    always @(*) begin
+        for (row = 0; row < AJK_MAX_BLOCK_ROWS; row = row + 1) begin
+            rows_used[row] = (row < regs_block_rows);
+        end
+    end
+
+    wire [AJK_MAX_BLOCK_ROWS-1:0] plain_rows  = rows_used & ~named_q;
+    wire [2:0]                    plain_count = {2'd0, plain_rows[0]} + {2'd0, plain_rows[1]} +
+                                                {2'd0, plain_rows[2]} + {2'd0, plain_rows[3]};
+    wire [4:0]                    type_count  = HAS_CLUSTER ? regs_type_count : 5'd0;
+    wire [5:0]                    pass_count  = {3'd0, cfg_plain_count} + {1'b0, type_count};
+    wire                          passes_bad  = cfg_fold2 ? (pass_count > 6'd16) : (pass_count > 6'd32);
+
+    reg  [3:0] first_error;
+    integer rule;
+
+    always @(*) begin
+        first_error = AJK_ERR_NONE;
+        for (rule = RULES; rule >= 1; rule = rule - 1) begin
+            if (fail_q[rule]) first_error = rule[3:0];
+        end
+    end
+
+    // SEQUENCE
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            state_q      <= CMT_IDLE;
+            lane_index_q <= {LANE_INDEX_W{1'b0}};
+            slot_index_q <= 6'd0;
+            type_index_q <= 4'd0;
+            share_k1_q   <= 3'd0;
+            done_q       <= 1'b0;
+        end else begin
+            done_q <= 1'b0;
+            case (state_q)
+                CMT_IDLE: begin
+                    if (regs_commit_start) state_q <= CMT_GEOMETRY;
+                end
+                CMT_GEOMETRY: begin
+                    state_q <= CMT_SIZE;
+                end
+                CMT_SIZE: begin
+                    state_q      <= CMT_LANE;
+                    lane_index_q <= {LANE_INDEX_W{1'b0}};
+                end
+                CMT_LANE: begin
+                    lane_index_q <= lane_index_q + 1'b1;
+                    if (lane_last) begin
+                        state_q      <= CMT_SLOT;
+                        slot_index_q <= 6'd0;
+                    end
+                end
+                CMT_SLOT: begin
+                    slot_index_q <= slot_index_q + 1'b1;
+                    if (slot_index_q[5]) begin
+                        state_q      <= CMT_TYPE_FETCH;
+                        type_index_q <= 4'd0;
+                    end
+                end
+                CMT_TYPE_FETCH: begin
+                    state_q <= CMT_TYPE_SLOTS;
+                end
+                CMT_TYPE_SLOTS: begin
+                    state_q <= CMT_TYPE_CHECK;
+                end
+                CMT_TYPE_CHECK: begin
+                    state_q    <= CMT_TYPE_SHARE;
+                    share_k1_q <= 3'd0;
+                end
+                CMT_TYPE_SHARE: begin
+                    share_k1_q <= share_k1_q + 1'b1;
+                    if (&share_k1_q) begin
+                        type_index_q <= type_index_q + 1'b1;
+                        state_q <= (&type_index_q) ? CMT_PLAIN : CMT_TYPE_FETCH;
+                    end
+                end
+                CMT_PLAIN: begin
+                    state_q <= CMT_RESULT;
+                end
+                CMT_RESULT: begin
+                    state_q <= CMT_IDLE;
+                    done_q  <= 1'b1;
+                end
+                default: begin
+                    state_q <= CMT_IDLE;
+                end
+            endcase
+        end
+    end
+
+    // RULE FLAGS AND WALK STATE
+    integer index;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            fail_q              <= {RULES{1'b0}};
+            area_q              <= 8'd0;
+            storage_words_bad_q <= 1'b0;
+            lane_pos_q          <= 4'd0;
+            slot_a_valid_q      <= 1'b0;
+            slot_a_k_q          <= 3'd0;
+            slot_a_row_used_q   <= 1'b0;
+            slot_a_weight_q     <= 4'd0;
+            slot_a_bcol_q       <= 3'd0;
+            slot_a_x_q          <= 4'd0;
+            slot_a_y_q          <= 4'd0;
+            tf_used_q           <= 1'b0;
+            tf_row1_q           <= 2'd0;
+            tf_row2_q           <= 2'd0;
+            tf_1a_q             <= 3'd0;
+            tf_1b_q             <= 3'd0;
+            tf_2a_q             <= 3'd0;
+            tf_2b_q             <= 3'd0;
+            tf_row1_fields_q    <= {ROW_FIELDS_W{1'b0}};
+            tf_row2_fields_q    <= {ROW_FIELDS_W{1'b0}};
+            tf_weight1_q        <= 4'd0;
+            tf_weight2_q        <= 4'd0;
+            tf_rows_used_q      <= 1'b0;
+            delta_x_q           <= 4'd0;
+            delta_y_q           <= 4'd0;
+            named_q             <= {AJK_MAX_BLOCK_ROWS{1'b0}};
+            for (index = 0; index < AJK_MAX_SLOTS - 1; index = index + 1) begin
+                history_q[index] <= {SLOT_FIELD_W{1'b0}};
+            end
+            for (index = 0; index < AJK_MAX_BLOCK_COLS; index = index + 1) begin
+                mono_count_q[index] <= 2'd0;
+                col_count_q[index]  <= 3'd0;
+            end
+        end else begin
+            if (start) begin
+                fail_q  <= {RULES{1'b0}};
+                named_q <= {AJK_MAX_BLOCK_ROWS{1'b0}};
+                for (index = 0; index < AJK_MAX_BLOCK_COLS; index = index + 1) begin
+                    col_count_q[index] <= 3'd0;
+                end
+            end
+
+            // geometry, size and words
+            if (state_q == CMT_GEOMETRY) begin
+                area_q                    <= lift_area;
+                fail_q[AJK_ERR_LIFT]      <= lift_bad;
+                fail_q[AJK_ERR_SHAPE]     <= shape_bad;
+            end
+            if (state_q == CMT_SIZE) begin
+                fail_q[AJK_ERR_SIZE] <= size_bad;
+                storage_words_bad_q  <= words_bad;
+                lane_pos_q           <= 4'd0;
+            end
+
+            // lane positions
+            if (state_q == CMT_LANE) begin
+                lane_pos_q <= (lane_pos_q == regs_lift_m - 1'b1) ? 4'd0 : lane_pos_q + 1'b1;
+            end
+
+            // slot fetch
+            slot_a_valid_q <= (state_q == CMT_SLOT) && !slot_index_q[5];
+            if ((state_q == CMT_SLOT) && !slot_index_q[5]) begin
+                slot_a_k_q        <= slot_fetch[2:0];
+                slot_a_row_used_q <= ({1'b0, slot_fetch_row} < regs_block_rows);
+                slot_a_weight_q   <= regs_row_weight[slot_fetch_row*4+:4];
+                slot_a_bcol_q     <= regs_slot_bcol[slot_fetch*3+:3];
+                slot_a_x_q        <= regs_slot_x_exp[slot_fetch*4+:4];
+                slot_a_y_q        <= regs_slot_y_exp[slot_fetch*4+:4];
+            end
+
+            // slot check
+            if (slot_a_valid_q) begin
+                if (slot_b_weight_bad || slot_b_range_bad) fail_q[AJK_ERR_SLOT] <= 1'b1;
+                if (slot_b_dup_bad) fail_q[AJK_ERR_DUPLICATE] <= 1'b1;
+                if (slot_b_mono_bad) fail_q[AJK_ERR_BLOCK_MONO] <= 1'b1;
+                if (slot_b_col_bad) fail_q[AJK_ERR_COL_WEIGHT] <= 1'b1;
+                history_q[0] <= slot_b_field;
+                for (index = 1; index < AJK_MAX_SLOTS - 1; index = index + 1) begin
+                    history_q[index] <= history_q[index-1];
+                end
+                for (index = 0; index < AJK_MAX_BLOCK_COLS; index = index + 1) begin
+                    mono_count_q[index] <= slot_b_mono_base[index] +
+                        {1'b0, slot_b_used && (slot_a_bcol_q == index[2:0]) && !slot_b_mono_bad};
+                    if (slot_b_used && (slot_a_bcol_q == index[2:0]) && !slot_b_col_bad) begin
+                        col_count_q[index] <= col_count_q[index] + 1'b1;
+                    end
+                end
+            end
+
+            // type fetch
+            if (state_q == CMT_TYPE_FETCH) begin
+                tf_used_q <= HAS_CLUSTER && ({1'b0, type_index_q} < regs_type_count);
+                tf_row1_q <= fetch_row1;
+                tf_row2_q <= fetch_row2;
+                tf_1a_q   <= regs_type_slot1a[type_index_q*3+:3];
+                tf_1b_q   <= regs_type_slot1b[type_index_q*3+:3];
+                tf_2a_q   <= regs_type_slot2a[type_index_q*3+:3];
+                tf_2b_q   <= regs_type_slot2b[type_index_q*3+:3];
+            end
+            if (state_q == CMT_TYPE_SLOTS) begin
+                tf_row1_fields_q <= slot_fields[tf_row1_q*ROW_FIELDS_W+:ROW_FIELDS_W];
+                tf_row2_fields_q <= slot_fields[tf_row2_q*ROW_FIELDS_W+:ROW_FIELDS_W];
+                tf_weight1_q     <= regs_row_weight[tf_row1_q*4+:4];
+                tf_weight2_q     <= regs_row_weight[tf_row2_q*4+:4];
+                tf_rows_used_q   <= ({1'b0, tf_row1_q} < regs_block_rows) &&
+                                    ({1'b0, tf_row2_q} < regs_block_rows);
+            end
+
+            // type check
+            if (state_q == CMT_TYPE_CHECK) begin
+                if (type_slots_bad) fail_q[AJK_ERR_TYPE_SLOTS] <= 1'b1;
+                if (type_repeat_bad) fail_q[AJK_ERR_TYPE_REPEAT] <= 1'b1;
+                delta_x_q <= delta_x_a;
+                delta_y_q <= delta_y_a;
+                if (tf_used_q) begin
+                    named_q[tf_row1_q] <= 1'b1;
+                    named_q[tf_row2_q] <= 1'b1;
+                end
+            end
+            if ((state_q == CMT_TYPE_SHARE) && type_share_bad) begin
+                fail_q[AJK_ERR_TYPE_SHARE] <= 1'b1;
+            end
+
+            // storage, type count and the reported code
+            if (state_q == CMT_RESULT) begin
+                fail_q[AJK_ERR_STORAGE]    <= storage_words_bad_q || passes_bad;
+                fail_q[AJK_ERR_TYPE_COUNT] <= (type_count > TYPES_MAX);
+            end
+        end
+    end
+
+    // DERIVED CONFIGURATION
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            cfg_lift_l              <= 4'd0;
+            cfg_lift_m              <= 4'd0;
+            cfg_fold2               <= 1'b0;
+            cfg_lane_count          <= 7'd0;
+            cfg_lane_j              <= {(LANES * 4) {1'b0}};
+            cfg_block_rows          <= 3'd0;
+            cfg_block_cols          <= 4'd0;
+            cfg_columns             <= 9'd0;
+            cfg_rows                <= 8'd0;
+            cfg_iter_cap            <= 8'd0;
+            cfg_damping             <= 4'd0;
+            cfg_layered             <= 1'b0;
+            cfg_row_weight          <= 16'd0;
+            cfg_row_plain           <= 4'd0;
+            cfg_plain_count         <= 3'd0;
+            cfg_slot_bcol           <= {(32 * 3) {1'b0}};
+            cfg_slot_word_off       <= 32'd0;
+            cfg_slot_group_rot      <= {(32 * 7) {1'b0}};
+            cfg_slot_lane_rot       <= {(32 * 4) {1'b0}};
+            cfg_prior               <= {(8 * 10) {1'b0}};
+            cfg_type_count          <= 5'd0;
+            cfg_type_row1           <= {(16 * 2) {1'b0}};
+            cfg_type_row2           <= {(16 * 2) {1'b0}};
+            cfg_type_slot1a         <= {(16 * 3) {1'b0}};
+            cfg_type_slot1b         <= {(16 * 3) {1'b0}};
+            cfg_type_slot2a         <= {(16 * 3) {1'b0}};
+            cfg_type_slot2b         <= {(16 * 3) {1'b0}};
+            cfg_type_w_rem          <= {(16 * 6) {1'b0}};
+            cfg_type_w_pair         <= {(16 * 6) {1'b0}};
+            cfg_type_xchg_word_off  <= 16'd0;
+            cfg_type_xchg_group_rot <= {(16 * 7) {1'b0}};
+            cfg_type_xchg_lane_rot  <= {(16 * 4) {1'b0}};
+        end else begin
+            // copies
+            if (start) begin
+                cfg_lift_l        <= regs_lift_l;
+                cfg_lift_m        <= regs_lift_m;
+                cfg_block_rows    <= regs_block_rows;
+                cfg_block_cols    <= regs_block_cols;
+                cfg_iter_cap      <= regs_iter_cap;
+                cfg_damping       <= regs_damping;
+                cfg_layered       <= regs_layered;
+                cfg_row_weight    <= regs_row_weight;
+                cfg_slot_bcol     <= regs_slot_bcol;
+                cfg_slot_lane_rot <= regs_slot_y_exp;
+                cfg_type_count    <= type_count;
+                cfg_type_row1     <= regs_type_row1;
+                cfg_type_row2     <= regs_type_row2;
+                cfg_type_slot1a   <= regs_type_slot1a;
+                cfg_type_slot1b   <= regs_type_slot1b;
+                cfg_type_slot2a   <= regs_type_slot2a;
+                cfg_type_slot2b   <= regs_type_slot2b;
+                cfg_type_w_rem    <= regs_type_w_rem;
+                cfg_type_w_pair   <= regs_type_w_pair;
+                for (index = 0; index < AJK_MAX_BLOCK_COLS; index = index + 1) begin
+                    cfg_prior[index*10+:10] <= (regs_prior[index*10+:10] == PRIOR_MIN) ?
+                        PRIOR_FLOOR : regs_prior[index*10+:10];
+                end
+            end
+
+            // fold
+            if (state_q == CMT_GEOMETRY) begin
+                cfg_fold2      <= !fold1_fits;
+                cfg_lane_count <= fold1_fits ? lift_area[6:0] : half_area[6:0];
+            end
+            if (state_q == CMT_SIZE) begin
+                cfg_columns <= column_total[8:0];
+                cfg_rows    <= row_total[7:0];
+            end
+
+            // lane positions, shifted in from the top so that lane 0 ends at the bottom
+            if (state_q == CMT_LANE) begin
+                cfg_lane_j <= {(lane_in_use ? lane_pos_q : 4'd0), cfg_lane_j[LANES*4-1:4]};
+            end
+
+            // slot shifts, shifted in the same way
+            if (slot_a_valid_q) begin
+                cfg_slot_word_off  <= {slot_b_word_off, cfg_slot_word_off[31:1]};
+                cfg_slot_group_rot <= {slot_b_group, cfg_slot_group_rot[32*7-1:7]};
+            end
+
+            // exchange shifts
+            if (state_q == CMT_TYPE_CHECK) begin
+                cfg_type_xchg_word_off  <= {xchg_word_off, cfg_type_xchg_word_off[15:1]};
+                cfg_type_xchg_group_rot <= {xchg_group, cfg_type_xchg_group_rot[16*7-1:7]};
+                cfg_type_xchg_lane_rot  <= {delta_y_a, cfg_type_xchg_lane_rot[16*4-1:4]};
+            end
+
+            // plain rows
+            if (state_q == CMT_PLAIN) begin
+                cfg_row_plain   <= plain_rows;
+                cfg_plain_count <= plain_count;
+            end
+        end
+    end
+
+    assign commit_done  = done_q;
+    assign commit_error = first_error;
+
+endmodule
