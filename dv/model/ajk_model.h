@@ -3,6 +3,10 @@
 
 #include <stdint.h>
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 /* CAPACITY */
 #define AJK_M_MAX_ROWS      4
 #define AJK_M_MAX_COLS      8
@@ -197,5 +201,9 @@ int ajk_case_load(const char *path, ajk_case_t *c);
 int ajk_case_apply(const ajk_case_t *c, ajk_model_t *m);
 /* 1 when correction + error anticommutes with some logical operator. */
 int ajk_case_logical_failure(const ajk_case_t *c, const uint8_t *error, const uint8_t *correction);
+
+#ifdef __cplusplus
+}
+#endif
 
 #endif

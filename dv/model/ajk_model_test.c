@@ -1,0 +1,535 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "ajk_model.h"
+
+static int passed, failed;
+
+#define EXPECT_EQ(name, actual, expected)                                                  \
+  do {                                                                                     \
+    long long actual_value = (long long)(actual), expected_value = (long long)(expected); \
+    if (actual_value == expected_value) {                                                  \
+      passed++;                                                                            \
+    } else {                                                                               \
+      failed++;                                                                            \
+      printf("FAIL %s: got %lld, expected %lld\n", name, actual_value, expected_value);    \
+    }                                                                                      \
+  } while (0)
+
+/* CONFIGURATION HELPERS */
+
+typedef struct {
+  int bcol, x, y;
+} slot_t;
+
+static void setup(ajk_model_t *m, int l, int mm, int rows, int cols) {
+  ajk_model_init(m, AJK_M_LANES_DEFAULT, 1, 1);
+  ajk_model_reg_write(m, 0x00C, (uint32_t)(l | mm << 4 | rows << 8 | cols << 12), 0xF, 1);
+  ajk_model_reg_write(m, 0x010, 20, 0xF, 1);
+}
+
+static void set_row(ajk_model_t *m, int row, int d, const slot_t *slots) {
+  ajk_model_reg_write(m, 0x020 + 4u * row, (uint32_t)d, 0xF, 1);
+  for (int k = 0; k < d; k++)
+    ajk_model_reg_write(m, 0x100 + 0x20u * row + 4u * k,
+                        (uint32_t)(slots[k].bcol | slots[k].x << 4 | slots[k].y << 8), 0xF, 1);
+}
+
+static void set_type(ajk_model_t *m, int t, int r1, int r2, int s1a, int s1b, int s2a, int s2b, int w_rem,
+                     int w_pair) {
+  ajk_model_reg_write(m, 0x200 + 8u * t,
+                      (uint32_t)(r1 | r2 << 2 | s1a << 4 | s1b << 8 | s2a << 12 | s2b << 16), 0xF, 1);
+  ajk_model_reg_write(m, 0x204 + 8u * t, (uint32_t)((w_rem & 0x3F) | (w_pair & 0x3F) << 8), 0xF, 1);
+}
+
+static int commit(ajk_model_t *m) {
+  int resp = ajk_model_reg_write(m, 0x004, 1, 0xF, 1);
+  return resp == 0 ? 0 : (int)m->regs.error;
+}
+
+/* ARITHMETIC */
+
+static void test_arithmetic(void) {
+  char name[64];
+  for (int t = 0; t < 200; t++) {
+    snprintf(name, sizeof(name), "corr(%d)", t);
+    EXPECT_EQ(name, ajk_corr(t), (int)floor(8.0 * log1p(exp(-t / 8.0)) + 0.5));
+  }
+
+  /* Hand-worked boxplus */
+  EXPECT_EQ("10 boxplus 20", ajk_boxplus(10, 20), 8);
+  EXPECT_EQ("-10 boxplus 20", ajk_boxplus(-10, 20), -8);
+  EXPECT_EQ("0 boxplus 0", ajk_boxplus(0, 0), 0);
+  EXPECT_EQ("3 boxplus 3", ajk_boxplus(3, 3), 0);
+  EXPECT_EQ("511 boxplus 511", ajk_boxplus(511, 511), 505);
+  EXPECT_EQ("511 boxplus -511", ajk_boxplus(511, -511), -505);
+  EXPECT_EQ("-40 boxplus -40", ajk_boxplus(-40, -40), 34);
+  EXPECT_EQ("0 boxplus -5", ajk_boxplus(0, -5), 0);
+
+  /* Hand-worked max* */
+  EXPECT_EQ("max*(0,0)", ajk_maxstar(0, 0), 6);
+  EXPECT_EQ("max*(-8,0)", ajk_maxstar(-8, 0), 3);
+  EXPECT_EQ("max*(5,-17)", ajk_maxstar(5, -17), 5);
+  EXPECT_EQ("max*(-1022,-1022)", ajk_maxstar(-1022, -1022), -1016);
+
+  /* Damping and weighting, arithmetic shifts */
+  EXPECT_EQ("damp 100 0 a8", ajk_damp(100, 0, 8), 50);
+  EXPECT_EQ("damp -10 20 a15", ajk_damp(-10, 20, 15), 18);
+  EXPECT_EQ("damp 37 -3 a0", ajk_damp(37, -3, 0), 37);
+  EXPECT_EQ("damp -511 511 a1", ajk_damp(-511, 511, 1), -447);
+  EXPECT_EQ("weigh 5 w8", ajk_weigh(5, 8), 3);
+  EXPECT_EQ("weigh -5 w8", ajk_weigh(-5, 8), -2);
+  EXPECT_EQ("weigh 511 w-16", ajk_weigh(511, -16), -511);
+  EXPECT_EQ("weigh 511 w31", ajk_weigh(511, 31), 511);
+  EXPECT_EQ("weigh -300 w16", ajk_weigh(-300, 16), -300);
+  EXPECT_EQ("sat10", ajk_sat10(-600), -511);
+  EXPECT_EQ("sat12", ajk_sat12(5000), 2047);
+}
+
+/* PLAIN CHECKS */
+
+static void test_plain(void) {
+  static ajk_model_t m;
+  static ajk_pass_in_t in;
+  static ajk_pass_out_t out;
+
+  /* d = 2: l = 3, check i reaches columns i and i + 1 */
+  setup(&m, 3, 1, 1, 1);
+  slot_t two[] = {{0, 0, 0}, {0, 1, 0}};
+  set_row(&m, 0, 2, two);
+  EXPECT_EQ("d2 commit", commit(&m), 0);
+  memset(&in, 0, sizeof(in));
+  in.post[0] = 20;
+  in.post[1] = -30;
+  in.post[2] = 7;
+  in.syndrome[0] = 1;
+  ajk_model_pass(&m.cfg, 0, &in, &out);
+  EXPECT_EQ("d2 check0 slot0", out.mu_new[0][0][0], 30);
+  EXPECT_EQ("d2 check0 slot1", out.mu_new[0][0][1], -20);
+  EXPECT_EQ("d2 check1 slot0", out.mu_new[0][1][0], 7);
+  EXPECT_EQ("d2 check1 slot1", out.mu_new[0][1][1], -30);
+
+  /* d = 3 with stored messages: v = sat10(Λ - μold) */
+  setup(&m, 3, 1, 1, 1);
+  slot_t three[] = {{0, 0, 0}, {0, 1, 0}, {0, 2, 0}};
+  set_row(&m, 0, 3, three);
+  ajk_model_reg_write(&m, 0x010, 20 | 8 << 8, 0xF, 1);
+  EXPECT_EQ("d3 commit", commit(&m), 0);
+  memset(&in, 0, sizeof(in));
+  in.post[0] = 15;
+  in.post[1] = 25;
+  in.post[2] = -500;
+  in.old[0][0][0] = 5;
+  in.old[0][0][1] = 5;
+  in.old[0][0][2] = 40;
+  ajk_model_pass(&m.cfg, 0, &in, &out);
+  EXPECT_EQ("d3 v2 saturates", out.v[0][0][2], -511);
+  EXPECT_EQ("d3 new0", out.mu_new[0][0][0], ajk_boxplus(20, -511));
+  EXPECT_EQ("d3 new0 value", out.mu_new[0][0][0], -20);
+  EXPECT_EQ("d3 new1", out.mu_new[0][0][1], -10);
+  EXPECT_EQ("d3 new2", out.mu_new[0][0][2], 8);
+  EXPECT_EQ("d3 damped0", out.mu[0][0][0], -7);
+  EXPECT_EQ("d3 damped2", out.mu[0][0][2], 24);
+
+  /* d = 1: an empty fold sends 511, signed by the syndrome */
+  setup(&m, 2, 1, 1, 1);
+  slot_t one[] = {{0, 0, 0}};
+  set_row(&m, 0, 1, one);
+  EXPECT_EQ("d1 commit", commit(&m), 0);
+  memset(&in, 0, sizeof(in));
+  in.syndrome[1] = 1;
+  ajk_model_pass(&m.cfg, 0, &in, &out);
+  EXPECT_EQ("d1 s0", out.mu_new[0][0][0], 511);
+  EXPECT_EQ("d1 s1", out.mu_new[0][1][0], -511);
+}
+
+/* Two block rows over lift 3 x 1. Row 0: (C0,1) (C0,x) (C1,1); row 1: (C0,1)
+ * (C0,x) (C1,x). Cross-row type with delta 0, rem1 = rem2 = slot 2. */
+static void tiny_cluster(ajk_model_t *m) {
+  setup(m, 3, 1, 2, 2);
+  slot_t row0[] = {{0, 0, 0}, {0, 1, 0}, {1, 0, 0}};
+  slot_t row1[] = {{0, 0, 0}, {0, 1, 0}, {1, 1, 0}};
+  set_row(m, 0, 3, row0);
+  set_row(m, 1, 3, row1);
+  ajk_model_reg_write(m, 0x014, 1, 0xF, 1);
+  set_type(m, 0, 0, 1, 0, 1, 0, 1, 16, 16);
+}
+
+static void test_cluster(void) {
+  static ajk_model_t m;
+  static ajk_pass_in_t in;
+  static ajk_pass_out_t out;
+
+  tiny_cluster(&m);
+  EXPECT_EQ("tiny cluster commit", commit(&m), 0);
+  EXPECT_EQ("tiny cluster passes", m.cfg.pass_count, 1);
+  EXPECT_EQ("tiny cluster delta", m.cfg.type_dx[0] + m.cfg.type_dy[0], 0);
+  memset(&in, 0, sizeof(in));
+  in.post[0] = 12;  /* a */
+  in.post[1] = -20; /* b */
+  in.post[3] = 40;  /* rem1 of cluster 0 */
+  in.post[4] = -8;  /* rem2 of cluster 0 */
+  in.syndrome[3] = 1;
+  ajk_model_pass(&m.cfg, 0, &in, &out);
+
+  /* L1 = 40, L2 = 8, P = (8 + 3) - 20 = -9, X = 31, V = -1, W = 48 */
+  EXPECT_EQ("cluster L1", out.cluster[0][AJK_CLU_L1], 40);
+  EXPECT_EQ("cluster L2", out.cluster[0][AJK_CLU_L2], 8);
+  EXPECT_EQ("cluster P", out.cluster[0][AJK_CLU_P], -9);
+  EXPECT_EQ("cluster X", out.cluster[0][AJK_CLU_X], 31);
+  EXPECT_EQ("cluster V", out.cluster[0][AJK_CLU_V], -1);
+  EXPECT_EQ("cluster rem1", out.mu_new[0][0][2], -1);
+  EXPECT_EQ("cluster rem2", out.mu_new[1][0][2], -31);
+  /* D01 = 28, D10 = 60, D11 = -8 */
+  EXPECT_EQ("cluster pair a", out.mu_new[0][0][0], -20);
+  EXPECT_EQ("cluster pair b", out.mu_new[0][0][1], 12);
+  EXPECT_EQ("cluster c2 pair slots idle", out.edge[1][0][0] + out.edge[1][0][1], 0);
+  EXPECT_EQ("cluster c2 rem edge", out.edge[1][0][2], 1);
+
+  /* Weights land on the contribution, the stored message stays unweighted */
+  ajk_model_reg_write(&m, 0x004, 0, 0xF, 1);
+  set_type(&m, 0, 0, 1, 0, 1, 0, 1, 8, -16);
+  EXPECT_EQ("weighted commit", commit(&m), 0);
+  ajk_model_pass(&m.cfg, 0, &in, &out);
+  EXPECT_EQ("weighted rem2 stored", out.mu[1][0][2], -31);
+  EXPECT_EQ("weighted rem2 contrib", out.contrib[1][0][2], -15);
+  EXPECT_EQ("weighted pair a contrib", out.contrib[0][0][0], 20);
+}
+
+/* Lift 2 x 1, one row (C0,1) (C0,x), type 1a = 2b = slot 0, 1b = 2a = slot 1.
+ * The type is its own mirror, so each check pair is named twice and the
+ * weights are halved. */
+static void self_mirror(ajk_model_t *m, int prior) {
+  setup(m, 2, 1, 1, 1);
+  slot_t row0[] = {{0, 0, 0}, {0, 1, 0}};
+  set_row(m, 0, 2, row0);
+  ajk_model_reg_write(m, 0x040, (uint32_t)prior & 0x3FFu, 0xF, 1);
+  ajk_model_reg_write(m, 0x014, 1, 0xF, 1);
+  set_type(m, 0, 0, 0, 0, 1, 1, 0, 8, 8);
+}
+
+static void test_self_mirror(void) {
+  static ajk_model_t m;
+  static ajk_result_t res;
+  char name[64];
+  uint8_t syndrome[AJK_M_MAX_CHECKS] = {1, 1};
+
+  self_mirror(&m, 4);
+  EXPECT_EQ("self-mirror commit", commit(&m), 0);
+
+  /* Each column gets -4 twice at weight 1/2, so Λ stays 0 and v stays 4 */
+  for (int t = 1; t <= 5; t++) {
+    ajk_model_decode(&m, syndrome, 7, AJK_MODE_FIXED, t, &res);
+    snprintf(name, sizeof(name), "self-mirror posterior t=%d", t);
+    EXPECT_EQ(name, res.posterior[0], 0);
+    snprintf(name, sizeof(name), "self-mirror residual t=%d", t);
+    EXPECT_EQ(name, res.residual, 2);
+  }
+  static ajk_pass_in_t in;
+  static ajk_pass_out_t out;
+  memset(&in, 0, sizeof(in));
+  in.syndrome[0] = in.syndrome[1] = 1;
+  in.post[0] = in.post[1] = 4;
+  for (int t = 1; t <= 4; t++) {
+    ajk_model_pass(&m.cfg, 0, &in, &out);
+    snprintf(name, sizeof(name), "self-mirror v t=%d", t);
+    EXPECT_EQ(name, out.v[0][0][0], 4);
+    for (int c = 0; c < 2; c++) in.post[c] = 4;
+    for (int p = 0; p < 2; p++)
+      for (int k = 0; k < 2; k++) {
+        in.old[0][p][k] = out.mu[0][p][k];
+        in.post[ajk_model_edge_column(&m.cfg, 0, p, k)] += out.contrib[0][p][k];
+      }
+  }
+  EXPECT_EQ("self-mirror message", out.mu[0][0][0], -4);
+}
+
+/* COMMIT RULES */
+
+static void test_commit(void) {
+  static ajk_model_t m;
+  slot_t gross_like[] = {{0, 0, 0}, {0, 1, 0}, {1, 0, 0}};
+  slot_t base[] = {{0, 0, 0}, {0, 1, 0}, {0, 2, 0}, {1, 0, 0}, {1, 2, 0}};
+
+  /* 1 LIFT */
+  setup(&m, 0, 1, 1, 1);
+  set_row(&m, 0, 1, gross_like);
+  EXPECT_EQ("lift l=0", commit(&m), 1);
+  setup(&m, 13, 1, 1, 1);
+  EXPECT_EQ("lift l=13", commit(&m), 1);
+  setup(&m, 11, 12, 1, 1);
+  EXPECT_EQ("lift 11x12", commit(&m), 1);
+  setup(&m, 12, 12, 1, 1);
+  set_row(&m, 0, 1, gross_like);
+  EXPECT_EQ("lift 12x12", commit(&m), 0);
+  EXPECT_EQ("lift 12x12 fold", m.cfg.fold, 2);
+  setup(&m, 11, 11, 1, 2);
+  set_row(&m, 0, 1, gross_like);
+  EXPECT_EQ("lift 11x11", commit(&m), 0);
+  EXPECT_EQ("lift 11x11 fold", m.cfg.fold, 1);
+
+  /* 2 SHAPE, checked after LIFT */
+  setup(&m, 4, 1, 0, 1);
+  EXPECT_EQ("shape rows=0", commit(&m), 2);
+  setup(&m, 4, 1, 5, 1);
+  EXPECT_EQ("shape rows=5", commit(&m), 2);
+  setup(&m, 4, 1, 1, 9);
+  EXPECT_EQ("shape cols=9", commit(&m), 2);
+  setup(&m, 0, 1, 0, 1);
+  EXPECT_EQ("lift before shape", commit(&m), 1);
+
+  /* 3 SIZE */
+  setup(&m, 12, 6, 3, 4);
+  EXPECT_EQ("size rows 216", commit(&m), 3);
+  setup(&m, 12, 12, 1, 3);
+  EXPECT_EQ("size cols 432", commit(&m), 3);
+
+  /* 4 SLOT */
+  setup(&m, 4, 1, 1, 2);
+  EXPECT_EQ("slot d=0", commit(&m), 4);
+  set_row(&m, 0, 9, base);
+  EXPECT_EQ("slot d=9", commit(&m), 4);
+  slot_t far_col[] = {{2, 0, 0}};
+  set_row(&m, 0, 1, far_col);
+  EXPECT_EQ("slot bcol", commit(&m), 4);
+  slot_t far_x[] = {{0, 4, 0}};
+  set_row(&m, 0, 1, far_x);
+  EXPECT_EQ("slot x", commit(&m), 4);
+  slot_t far_y[] = {{0, 0, 1}};
+  set_row(&m, 0, 1, far_y);
+  EXPECT_EQ("slot y", commit(&m), 4);
+  slot_t unused_far[] = {{0, 0, 0}, {7, 15, 15}};
+  set_row(&m, 0, 1, unused_far);
+  EXPECT_EQ("slot unused ignored", commit(&m), 0);
+
+  /* 5 DUPLICATE, 6 BLOCK_MONO, 7 COL_WEIGHT */
+  setup(&m, 4, 1, 2, 2);
+  slot_t dup[] = {{0, 1, 0}, {1, 0, 0}, {0, 1, 0}};
+  set_row(&m, 0, 3, dup);
+  set_row(&m, 1, 1, gross_like);
+  EXPECT_EQ("duplicate", commit(&m), 5);
+  slot_t four_mono[] = {{0, 0, 0}, {0, 1, 0}, {0, 2, 0}, {0, 3, 0}};
+  set_row(&m, 0, 4, four_mono);
+  EXPECT_EQ("block mono", commit(&m), 6);
+  slot_t three_mono[] = {{0, 0, 0}, {0, 1, 0}, {0, 2, 0}};
+  set_row(&m, 0, 3, three_mono);
+  slot_t col0_pair[] = {{0, 0, 0}, {0, 3, 0}};
+  set_row(&m, 1, 2, col0_pair);
+  EXPECT_EQ("col weight", commit(&m), 7);
+
+  /* 8 STORAGE: within SIZE only the edge entries can overflow, and only past 16 types */
+  setup(&m, 12, 12, 1, 1);
+  set_row(&m, 0, 1, gross_like);
+  ajk_model_reg_write(&m, 0x014, 16, 0xF, 1);
+  EXPECT_EQ("storage 16 types fold 2 pass storage", commit(&m), 10);
+  ajk_model_reg_write(&m, 0x014, 17, 0xF, 1);
+  EXPECT_EQ("storage 17 types fold 2", commit(&m), 8);
+  setup(&m, 4, 1, 4, 2);
+  for (int row = 0; row < 4; row++) set_row(&m, row, 1, gross_like);
+  ajk_model_reg_write(&m, 0x014, 31, 0xF, 1);
+  EXPECT_EQ("storage three plain rows and 31 types", commit(&m), 8);
+  ajk_model_reg_write(&m, 0x014, 30, 0xF, 1);
+  EXPECT_EQ("storage three plain rows and 30 types", commit(&m), 8);
+  ajk_model_reg_write(&m, 0x014, 28, 0xF, 1);
+  EXPECT_EQ("storage three plain rows and 28 types", commit(&m), 9);
+
+  /* 9 TYPE_COUNT */
+  setup(&m, 4, 1, 1, 2);
+  set_row(&m, 0, 1, gross_like);
+  ajk_model_reg_write(&m, 0x014, 17, 0xF, 1);
+  EXPECT_EQ("type count 17", commit(&m), 9);
+
+  /* 10 TYPE_SLOTS */
+  tiny_cluster(&m);
+  set_type(&m, 0, 0, 2, 0, 1, 0, 1, 16, 16);
+  EXPECT_EQ("type slots unused row", commit(&m), 10);
+  set_type(&m, 0, 0, 1, 0, 3, 0, 1, 16, 16);
+  EXPECT_EQ("type slots unused slot", commit(&m), 10);
+  set_type(&m, 0, 0, 1, 0, 0, 0, 1, 16, 16);
+  EXPECT_EQ("type slots 1a = 1b", commit(&m), 10);
+  set_type(&m, 0, 0, 1, 0, 2, 0, 2, 16, 16);
+  EXPECT_EQ("type slots other offsets", commit(&m), 10);
+  set_type(&m, 0, 0, 1, 0, 2, 0, 1, 16, 16);
+  EXPECT_EQ("type slots block columns", commit(&m), 10);
+  set_type(&m, 0, 0, 0, 0, 1, 0, 1, 16, 16);
+  EXPECT_EQ("type slots same check", commit(&m), 10);
+
+  /* 11 TYPE_SHARE: lift 4 x 1, block 0 = 1 + x + x^2, block 1 = 1 + x^2 */
+  setup(&m, 4, 1, 1, 2);
+  slot_t share[] = {{0, 0, 0}, {0, 1, 0}, {0, 2, 0}, {1, 0, 0}, {1, 2, 0}};
+  set_row(&m, 0, 5, share);
+  ajk_model_reg_write(&m, 0x014, 1, 0xF, 1);
+  set_type(&m, 0, 0, 0, 2, 4, 0, 3, 16, 16);
+  EXPECT_EQ("type share third column", commit(&m), 11);
+
+  /* Lift 4 x 1, block 0 = 1 + x^2, block 1 = x + x^3: checks p and p + 2 share four columns */
+  setup(&m, 4, 1, 1, 2);
+  slot_t order_two[] = {{0, 0, 0}, {0, 2, 0}, {1, 1, 0}, {1, 3, 0}};
+  set_row(&m, 0, 4, order_two);
+  ajk_model_reg_write(&m, 0x014, 1, 0xF, 1);
+  set_type(&m, 0, 0, 0, 1, 3, 0, 2, 16, 16);
+  EXPECT_EQ("type share order two", commit(&m), 11);
+
+  /* 12 TYPE_REPEAT */
+  tiny_cluster(&m);
+  ajk_model_reg_write(&m, 0x014, 2, 0xF, 1);
+  set_type(&m, 1, 0, 1, 1, 0, 1, 0, 16, 16);
+  EXPECT_EQ("type repeat equal", commit(&m), 12);
+  set_type(&m, 1, 1, 0, 0, 1, 0, 1, 16, 16);
+  EXPECT_EQ("type repeat mirror", commit(&m), 12);
+  self_mirror(&m, 4);
+  EXPECT_EQ("self mirror accepted", commit(&m), 0);
+
+  /* Lowest rule wins: type 0 breaks TYPE_SHARE, type 1 TYPE_SLOTS */
+  setup(&m, 4, 1, 1, 2);
+  set_row(&m, 0, 5, share);
+  ajk_model_reg_write(&m, 0x014, 2, 0xF, 1);
+  set_type(&m, 0, 0, 0, 2, 4, 0, 3, 16, 16);
+  set_type(&m, 1, 0, 0, 0, 0, 1, 1, 16, 16);
+  EXPECT_EQ("rule order across types", commit(&m), 10);
+}
+
+/* REGISTERS */
+
+static void test_registers(void) {
+  static ajk_model_t m;
+  uint32_t data;
+  ajk_model_init(&m, AJK_M_LANES_DEFAULT, 1, 1);
+  EXPECT_EQ("id read", ajk_model_reg_read(&m, 0x000, 1, &data), 0);
+  EXPECT_EQ("id value", data, 0xA6B90379u);
+  EXPECT_EQ("id write", ajk_model_reg_write(&m, 0x000, 1, 0xF, 1), 2);
+  EXPECT_EQ("status write", ajk_model_reg_write(&m, 0x008, 1, 0xF, 1), 2);
+  EXPECT_EQ("partial strobe", ajk_model_reg_write(&m, 0x00C, 0x1166, 0x3, 1), 2);
+  EXPECT_EQ("unmapped write", ajk_model_reg_write(&m, 0x018, 1, 0xF, 1), 2);
+  EXPECT_EQ("unmapped read", ajk_model_reg_read(&m, 0x030, 1, &data), 2);
+  EXPECT_EQ("unmapped read data", data, 0);
+  EXPECT_EQ("geometry write", ajk_model_reg_write(&m, 0x00C, 0xFFFFFFFFu, 0xF, 1), 0);
+  ajk_model_reg_read(&m, 0x00C, 1, &data);
+  EXPECT_EQ("geometry mask", data, 0xF7FFu);
+  EXPECT_EQ("cfg write not idle", ajk_model_reg_write(&m, 0x010, 5, 0xF, 0), 2);
+  ajk_model_reg_write(&m, 0x204 + 8 * 15, 0xFFFFFFFFu, 0xF, 1);
+  ajk_model_reg_read(&m, 0x204 + 8 * 15, 1, &data);
+  EXPECT_EQ("weight mask", data, 0x3F3Fu);
+  ajk_model_reg_write(&m, 0x17C, 0xFFFFFFFFu, 0xF, 1);
+  ajk_model_reg_read(&m, 0x17C, 1, &data);
+  EXPECT_EQ("slot mask", data, 0xFF7u);
+
+  /* Failed commit: SLVERR, ENABLE stays 0, STATUS.ERROR holds the code */
+  EXPECT_EQ("failed commit", ajk_model_reg_write(&m, 0x004, 1, 0xF, 1), 2);
+  ajk_model_reg_read(&m, 0x008, 1, &data);
+  EXPECT_EQ("failed commit status", data, (1u << 1) | (1u << 4));
+  self_mirror(&m, 4);
+  EXPECT_EQ("enable not idle", ajk_model_reg_write(&m, 0x004, 1, 0xF, 0), 2);
+  EXPECT_EQ("enable idle", ajk_model_reg_write(&m, 0x004, 0x1201, 0xF, 1), 0);
+  ajk_model_reg_read(&m, 0x004, 1, &data);
+  EXPECT_EQ("ctrl readback", data, 0x1201u);
+  EXPECT_EQ("cfg write enabled", ajk_model_reg_write(&m, 0x010, 5, 0xF, 1), 2);
+  EXPECT_EQ("abort write while busy", ajk_model_reg_write(&m, 0x004, 0x0303, 0xF, 0), 0);
+  ajk_model_reg_read(&m, 0x004, 1, &data);
+  EXPECT_EQ("abort reads 0", data, 0x0301u);
+
+  /* Without the cluster engine the type registers read 0 and ignore writes */
+  ajk_model_init(&m, AJK_M_LANES_DEFAULT, 0, 1);
+  EXPECT_EQ("no cluster types write", ajk_model_reg_write(&m, 0x014, 3, 0xF, 1), 0);
+  ajk_model_reg_read(&m, 0x014, 1, &data);
+  EXPECT_EQ("no cluster types read", data, 0);
+  ajk_model_reg_read(&m, 0x000, 1, &data);
+  EXPECT_EQ("no cluster id", data, 0xA6B90279u);
+}
+
+/* DECODE */
+
+static void test_decode(void) {
+  static ajk_model_t m;
+  static ajk_result_t res, fixed, real;
+  uint8_t syndrome[AJK_M_MAX_CHECKS] = {0};
+
+  /* Zero syndrome finishes at the prior check */
+  tiny_cluster(&m);
+  ajk_model_reg_write(&m, 0x040, 40, 0xF, 1);
+  ajk_model_reg_write(&m, 0x044, 40, 0xF, 1);
+  EXPECT_EQ("decode commit", commit(&m), 0);
+  ajk_model_decode(&m, syndrome, 0x5A, AJK_MODE_FIXED, -1, &res);
+  EXPECT_EQ("zero syndrome converged", res.converged, 1);
+  EXPECT_EQ("zero syndrome iterations", res.iterations, 0);
+  EXPECT_EQ("zero syndrome status beat", res.res_beat[0], 0x15Au);
+  EXPECT_EQ("zero syndrome beats", res.res_beats, 2);
+  EXPECT_EQ("zero syndrome soft beats", res.soft_beats, 2);
+  EXPECT_EQ("zero syndrome soft word", res.soft_beat[0], 0x0028002800280028ull);
+
+  /* A single error on column 4 in both schedules and both models */
+  uint8_t error[AJK_M_MAX_COLUMNS] = {0};
+  error[4] = 1;
+  for (int layered = 0; layered < 2; layered++) {
+    ajk_model_reg_write(&m, 0x004, 0, 0xF, 1);
+    ajk_model_reg_write(&m, 0x010, 20 | (uint32_t)layered << 16, 0xF, 1);
+    commit(&m);
+    ajk_model_syndrome(&m.cfg, error, syndrome);
+    ajk_model_decode(&m, syndrome, 1, AJK_MODE_FIXED, -1, &fixed);
+    ajk_model_decode(&m, syndrome, 1, AJK_MODE_DOUBLE, -1, &real);
+    EXPECT_EQ(layered ? "layered fixed converged" : "flooding fixed converged", fixed.converged, 1);
+    EXPECT_EQ(layered ? "layered double converged" : "flooding double converged", real.converged, 1);
+    EXPECT_EQ(layered ? "layered same correction" : "flooding same correction",
+              memcmp(fixed.correction, real.correction, 6), 0);
+    EXPECT_EQ(layered ? "layered corrects" : "flooding corrects", memcmp(fixed.correction, error, 6), 0);
+  }
+
+  /* Cap 0 runs the prior check alone */
+  ajk_model_reg_write(&m, 0x004, 0, 0xF, 1);
+  ajk_model_reg_write(&m, 0x010, 0, 0xF, 1);
+  commit(&m);
+  ajk_model_decode(&m, syndrome, 2, AJK_MODE_FIXED, -1, &res);
+  EXPECT_EQ("cap 0 iterations", res.iterations, 0);
+  EXPECT_EQ("cap 0 residual", res.residual, 2);
+  EXPECT_EQ("cap 0 converged", res.converged, 0);
+
+  /* Packet error result */
+  ajk_model_packet_error(&m, 9, 2, &res);
+  EXPECT_EQ("packet error status", res.res_beat[0], 0x809u);
+  EXPECT_EQ("packet error correction", res.res_beat[1], 0);
+}
+
+/* An abort at estimate t reports the state of the uninterrupted decode at t */
+static void test_abort(void) {
+  static ajk_model_t m;
+  static ajk_result_t full, cut;
+  uint8_t syndrome[AJK_M_MAX_CHECKS] = {1, 1};
+  char name[64];
+
+  self_mirror(&m, 4);
+  commit(&m);
+  ajk_model_decode(&m, syndrome, 3, AJK_MODE_FIXED, -1, &full);
+  EXPECT_EQ("no convergence iterations", full.iterations, 20);
+  EXPECT_EQ("no convergence aborted", full.aborted, 0);
+  for (int t = 0; t <= 20; t += 5) {
+    ajk_model_decode(&m, syndrome, 3, AJK_MODE_FIXED, t, &cut);
+    snprintf(name, sizeof(name), "abort at %d aborted", t);
+    EXPECT_EQ(name, cut.aborted, 1);
+    snprintf(name, sizeof(name), "abort at %d iterations", t);
+    EXPECT_EQ(name, cut.iterations, t);
+    snprintf(name, sizeof(name), "abort at %d status", t);
+    EXPECT_EQ(name, (cut.res_beat[0] >> 8) & 3u, 2u);
+  }
+  EXPECT_EQ("abort past cap", ajk_model_decode(&m, syndrome, 3, AJK_MODE_FIXED, 21, &cut), -1);
+
+  /* An abort whose check converges ends normally */
+  uint8_t zero[AJK_M_MAX_CHECKS] = {0};
+  ajk_model_decode(&m, zero, 3, AJK_MODE_FIXED, 0, &cut);
+  EXPECT_EQ("abort at converged check", cut.aborted, 0);
+  EXPECT_EQ("abort at converged check converged", cut.converged, 1);
+}
+
+int main(void) {
+  test_arithmetic();
+  test_plain();
+  test_cluster();
+  test_self_mirror();
+  test_commit();
+  test_registers();
+  test_decode();
+  test_abort();
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed != 0;
+}

@@ -1,0 +1,33 @@
+# Reference model self-test and accuracy run.
+
+MODEL_DIR     := dv/model
+MODEL_BUILD   := $(BUILD)/model
+MODEL_CFLAGS  := -std=c99 -O2 -Wall -Wextra -Werror -I$(MODEL_DIR)
+MODEL_SRCS    := $(MODEL_DIR)/ajk_model.c $(MODEL_DIR)/ajk_model_float.c $(MODEL_DIR)/ajk_case.c
+MODEL_HDRS    := $(MODEL_DIR)/ajk_model.h
+CASES_DIR     := dv/tests/cases
+
+.PHONY: model-test model-accuracy cases-check
+
+test: model-test
+
+$(MODEL_BUILD)/ajk_model_test: $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/ajk_model_test.c $(MODEL_DIR)/ajk_dpi.c
+	@mkdir -p $(MODEL_BUILD)
+	$(CC) $(MODEL_CFLAGS) -c $(MODEL_DIR)/ajk_dpi.c -o $(MODEL_BUILD)/ajk_dpi.o
+	$(CC) $(MODEL_CFLAGS) $(MODEL_SRCS) $(MODEL_DIR)/ajk_model_test.c -lm -o $@
+
+model-test: $(MODEL_BUILD)/ajk_model_test
+	$< $(CASES_DIR)
+
+$(MODEL_BUILD)/accuracy: $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/accuracy.c
+	@mkdir -p $(MODEL_BUILD)
+	$(CC) $(MODEL_CFLAGS) $(MODEL_SRCS) $(MODEL_DIR)/accuracy.c -lm -o $@
+
+model-accuracy: $(MODEL_BUILD)/accuracy
+	$< $(CASES_DIR)
+
+# Regenerates the cases into a scratch folder and compares them with the committed ones.
+cases-check:
+	@mkdir -p $(BUILD)/cases
+	python3 dv/scripts/gen_cases.py --out $(BUILD)/cases
+	diff -r $(CASES_DIR) $(BUILD)/cases
