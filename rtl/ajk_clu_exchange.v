@@ -1,0 +1,200 @@
+// Exchange between the two checks of every cluster: L2 forward to c1, X = P + L1 back to c2.
+
+module ajk_clu_exchange #(
+    parameter integer LANES = 121
+) (
+    input  wire                  clk,
+    input  wire                  rst_n,
+
+    input  wire [3:0]            cfg_lift_m,
+    input  wire [6:0]            cfg_lane_count,
+    input  wire [LANES*4-1:0]    cfg_lane_j,
+    input  wire                  cfg_fold2,
+
+    // START, FOLD STAGE OF THE LAST COLLECT BEAT
+    input  wire                  xchg_start_s1,
+    input  wire                  xchg_word_off_s1,
+    input  wire [6:0]            xchg_group_rot_s1,
+    input  wire [3:0]            xchg_lane_rot_s1,
+
+    input  wire [2*LANES*10-1:0] xchg_fold1,       // L1 per R1 word
+    input  wire [2*LANES*10-1:0] xchg_fold2,       // L2 per R2 word
+    input  wire [2*LANES*10-1:0] xchg_parity,      // P per R1 word
+
+    output wire                  xchg_valid_x0,
+    output wire                  xchg_word_x0,
+    output wire [LANES*10-1:0]   xchg_l2_x1,       // L2 of the partner, c1 layout of word x0 - 1 cycle
+    output wire [2*LANES*10-1:0] xchg_virtual,     // X per R2 word, c2 layout
+    output wire                  xchg_busy
+);
+
+`include "ajk_defs.vh"
+
+    localparam integer LLR_W  = AJK_LLR_W;
+    localparam integer MSG_W  = LANES * LLR_W;
+    localparam integer GROT_W = AJK_GROT_W;
+
+    localparam integer            LLR_MIN = -AJK_LLR_MAX;
+    localparam signed [LLR_W-1:0] LLR_POS = AJK_LLR_MAX[LLR_W-1:0];
+    localparam signed [LLR_W-1:0] LLR_NEG = LLR_MIN[LLR_W-1:0];
+
+    genvar lane;
+
+    // TYPE OF THE PASS
+    reg              xchg_word_off_q;
+    reg [GROT_W-1:0] xchg_group_rot_q;
+    reg [3:0]        xchg_lane_rot_q;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            xchg_word_off_q  <= 1'b0;
+            xchg_group_rot_q <= {GROT_W{1'b0}};
+            xchg_lane_rot_q  <= 4'd0;
+        end else if (xchg_start_s1) begin
+            xchg_word_off_q  <= xchg_word_off_s1;
+            xchg_group_rot_q <= xchg_group_rot_s1;
+            xchg_lane_rot_q  <= xchg_lane_rot_s1;
+        end
+    end
+
+    // Check word w meets partner word (w + r) mod S. The word that wraps takes
+    // one more group, which can reach N and then wraps to 0.
+    wire [GROT_W-1:0] group_step  = xchg_group_rot_q + {3'd0, cfg_lift_m};
+    wire [GROT_W-1:0] group_carry = (group_step == cfg_lane_count) ? {GROT_W{1'b0}} : group_step;
+
+    // SEQUENCE
+    // Words go through one at a time so that one shifter serves both. Forward
+    // for R1 word w starts 2 + w cycles after the last collect beat, inverse for
+    // R2 word w 4 + w cycles after it, when P of the last R1 word is ready.
+    reg xchg_first_x0;
+    reg xchg_second_x0;
+    reg xchg_valid_x1;
+    reg xchg_word_x1;
+    reg xchg_valid_y0;
+    reg xchg_word_y0;
+    reg xchg_valid_y1;
+    reg xchg_word_y1;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            xchg_first_x0  <= 1'b0;
+            xchg_second_x0 <= 1'b0;
+            xchg_valid_x1  <= 1'b0;
+            xchg_word_x1   <= 1'b0;
+            xchg_valid_y0  <= 1'b0;
+            xchg_word_y0   <= 1'b0;
+            xchg_valid_y1  <= 1'b0;
+            xchg_word_y1   <= 1'b0;
+        end else begin
+            xchg_first_x0  <= xchg_start_s1;
+            xchg_second_x0 <= xchg_first_x0 && cfg_fold2;
+            xchg_valid_x1  <= xchg_valid_x0;
+            xchg_valid_y0  <= xchg_valid_x1;
+            xchg_valid_y1  <= xchg_valid_y0;
+            if (xchg_valid_x0) begin
+                xchg_word_x1 <= xchg_word_x0;
+            end
+            if (xchg_valid_x1) begin
+                xchg_word_y0 <= xchg_word_x1;
+            end
+            if (xchg_valid_y0) begin
+                xchg_word_y1 <= xchg_word_y0;
+            end
+        end
+    end
+
+    assign xchg_valid_x0 = xchg_first_x0 || xchg_second_x0;
+    assign xchg_word_x0  = xchg_second_x0;
+
+    // FORWARD, L2 TO C1
+    wire              fwd_source = cfg_fold2 && (xchg_word_x0 ^ xchg_word_off_q);
+    wire              fwd_carry  = cfg_fold2 && xchg_word_x0 && xchg_word_off_q;
+    wire [MSG_W-1:0]  fwd_in     = fwd_source ? xchg_fold2[MSG_W+:MSG_W] : xchg_fold2[0+:MSG_W];
+    wire [MSG_W-1:0]  fwd_out;
+    reg  [MSG_W-1:0]  xchg_l2_q;
+
+    ajk_shift #(
+        .LANES  (LANES),
+        .WIDTH  (LLR_W),
+        .INVERSE(0)
+    ) u_forward (
+        .shift_in      (fwd_in),
+        .shift_group   (fwd_carry ? group_carry : xchg_group_rot_q),
+        .shift_lane    (xchg_lane_rot_q),
+        .cfg_lift_m    (cfg_lift_m),
+        .cfg_lane_count(cfg_lane_count),
+        .cfg_lane_j    (cfg_lane_j),
+        .shift_out     (fwd_out)
+    );
+
+    always @(posedge clk) begin
+        if (xchg_valid_x0) begin
+            xchg_l2_q <= fwd_out;
+        end
+    end
+
+    assign xchg_l2_x1 = xchg_l2_q;
+
+    // X = P + L1, C1 LAYOUT
+    // R2 word w takes X from R1 word (w - r) mod S, shifted back with that word's rotation.
+    wire              inv_source_y0 = cfg_fold2 && (xchg_word_y0 ^ xchg_word_off_q);
+    wire              inv_carry_y0  = cfg_fold2 && xchg_word_off_q && !xchg_word_y0;
+    wire [MSG_W-1:0]  x_sum_y0;
+    reg  [MSG_W-1:0]  xchg_x_y1;
+    reg               xchg_carry_y1;
+
+    generate
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_x
+            wire signed [LLR_W-1:0] parity = xchg_parity[inv_source_y0*MSG_W+lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] l1     = xchg_fold1[inv_source_y0*MSG_W+lane*LLR_W+:LLR_W];
+            wire signed [LLR_W:0]   sum    = {parity[LLR_W-1], parity} + {l1[LLR_W-1], l1};
+
+            assign x_sum_y0[lane*LLR_W+:LLR_W] = (sum > $signed({1'b0, LLR_POS})) ? LLR_POS :
+                                                 (sum < $signed({1'b1, LLR_NEG})) ? LLR_NEG :
+                                                 sum[LLR_W-1:0];
+        end
+    endgenerate
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            xchg_carry_y1 <= 1'b0;
+        end else if (xchg_valid_y0) begin
+            xchg_carry_y1 <= inv_carry_y0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (xchg_valid_y0) begin
+            xchg_x_y1 <= x_sum_y0;
+        end
+    end
+
+    // INVERSE, X TO C2
+    wire [MSG_W-1:0] inv_out;
+    reg  [MSG_W-1:0] xchg_virtual_q [0:1];
+
+    ajk_shift #(
+        .LANES  (LANES),
+        .WIDTH  (LLR_W),
+        .INVERSE(1)
+    ) u_inverse (
+        .shift_in      (xchg_x_y1),
+        .shift_group   (xchg_carry_y1 ? group_carry : xchg_group_rot_q),
+        .shift_lane    (xchg_lane_rot_q),
+        .cfg_lift_m    (cfg_lift_m),
+        .cfg_lane_count(cfg_lane_count),
+        .cfg_lane_j    (cfg_lane_j),
+        .shift_out     (inv_out)
+    );
+
+    always @(posedge clk) begin
+        if (xchg_valid_y1) begin
+            xchg_virtual_q[xchg_word_y1] <= inv_out;
+        end
+    end
+
+    assign xchg_virtual = {xchg_virtual_q[1], xchg_virtual_q[0]};
+    assign xchg_busy    = xchg_first_x0 || xchg_second_x0 || xchg_valid_x1 || xchg_valid_y0 ||
+                          xchg_valid_y1;
+
+endmodule

@@ -1,0 +1,346 @@
+// Pair inputs of the c1 role, parity LLR, virtual input V and the two pair messages.
+
+module ajk_clu_pair #(
+    parameter integer LANES = 121
+) (
+    input  wire                  clk,
+    input  wire                  rst_n,
+
+    // CAPTURE, FOLD STAGE OF THE COLLECT PASS
+    input  wire                  pair_cap_a_s1,    // beat on slot 1a
+    input  wire                  pair_cap_b_s1,    // beat on slot 1b
+    input  wire                  pair_launch_s1,   // last beat of an R1 word
+    input  wire                  pair_word_s1,
+    input  wire [LANES*10-1:0]   pair_v_s1,        // extrinsic inputs of the c1 role
+
+    // EXCHANGE
+    input  wire                  pair_valid_x0,    // R1 word enters the exchange
+    input  wire                  pair_word_x0,
+    input  wire [LANES*10-1:0]   pair_l2_x1,       // L2 of the partner checks, c1 layout
+    input  wire [2*LANES*10-1:0] pair_fold1,       // L1 per word
+
+    output wire [2*LANES*10-1:0] pair_parity,      // P per word
+    output wire [2*LANES*10-1:0] pair_virtual,     // V per word
+    output wire [2*LANES*10-1:0] pair_msg_a,       // message on slot 1a per word
+    output wire [2*LANES*10-1:0] pair_msg_b,       // message on slot 1b per word
+    output wire                  pair_busy
+);
+
+`include "ajk_defs.vh"
+
+    localparam integer LLR_W   = AJK_LLR_W;
+    localparam integer MSG_W   = LANES * LLR_W;
+    localparam integer E11_W   = LLR_W + 1;        // va + vb
+    localparam integer PM_W    = E11_W + 1;        // max* over E11 operands
+    localparam integer D_W     = LLR_W + 2;        // vb + L1 + L2
+    localparam integer DM_W    = D_W + 1;          // max* over D operands
+    localparam integer E11_VEC = LANES * E11_W;
+    localparam integer PM_VEC  = LANES * PM_W;
+    localparam integer D_VEC   = LANES * D_W;
+    localparam integer DM_VEC  = LANES * DM_W;
+
+    localparam integer            LLR_MIN = -AJK_LLR_MAX;
+    localparam signed [LLR_W-1:0] LLR_POS = AJK_LLR_MAX[LLR_W-1:0];
+    localparam signed [LLR_W-1:0] LLR_NEG = LLR_MIN[LLR_W-1:0];
+
+    genvar lane;
+
+    // PAIR INPUTS
+    reg  [MSG_W-1:0]   pair_va_q [0:1];
+    reg  [MSG_W-1:0]   pair_vb_q [0:1];
+    reg  [E11_VEC-1:0] pair_e11_q;
+    wire [E11_VEC-1:0] e11_next;
+
+    generate
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_e11
+            wire signed [LLR_W-1:0] v  = pair_v_s1[lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] va = pair_cap_a_s1 ? v : pair_va_q[pair_word_s1][lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] vb = pair_cap_b_s1 ? v : pair_vb_q[pair_word_s1][lane*LLR_W+:LLR_W];
+
+            assign e11_next[lane*E11_W+:E11_W] = {va[LLR_W-1], va} + {vb[LLR_W-1], vb};
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (pair_cap_a_s1) begin
+            pair_va_q[pair_word_s1] <= pair_v_s1;
+        end
+        if (pair_cap_b_s1) begin
+            pair_vb_q[pair_word_s1] <= pair_v_s1;
+        end
+        if (pair_cap_a_s1 || pair_cap_b_s1) begin
+            pair_e11_q <= e11_next;
+        end
+    end
+
+    // PARITY, TWO STAGES
+    reg                pair_valid_p1;
+    reg                pair_word_p1;
+    reg                pair_valid_p2;
+    reg                pair_word_p2;
+    reg  [PM_VEC-1:0]  pair_even_p2;               // max*(0, -E11)
+    reg  [PM_VEC-1:0]  pair_odd_p2;                // max*(-vb, -va)
+    reg  [MSG_W-1:0]   pair_parity_q [0:1];
+    wire [PM_VEC-1:0]  even_next;
+    wire [PM_VEC-1:0]  odd_next;
+    wire [MSG_W-1:0]   parity_next;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            pair_valid_p1 <= 1'b0;
+            pair_word_p1  <= 1'b0;
+            pair_valid_p2 <= 1'b0;
+            pair_word_p2  <= 1'b0;
+        end else begin
+            pair_valid_p1 <= pair_launch_s1;
+            pair_valid_p2 <= pair_valid_p1;
+            if (pair_launch_s1) begin
+                pair_word_p1 <= pair_word_s1;
+            end
+            if (pair_valid_p1) begin
+                pair_word_p2 <= pair_word_p1;
+            end
+        end
+    end
+
+    generate
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_parity
+            wire signed [E11_W-1:0] e11 = pair_e11_q[lane*E11_W+:E11_W];
+            wire signed [LLR_W-1:0] va  = pair_va_q[pair_word_p1][lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] vb  = pair_vb_q[pair_word_p1][lane*LLR_W+:LLR_W];
+            wire signed [E11_W-1:0] neg_va = -{va[LLR_W-1], va};
+            wire signed [E11_W-1:0] neg_vb = -{vb[LLR_W-1], vb};
+            wire signed [PM_W-1:0]  even;
+            wire signed [PM_W-1:0]  odd;
+            wire signed [PM_W:0]    diff;
+
+            ajk_maxstar #(
+                .WIDTH(E11_W)
+            ) u_even (
+                .max_x  ({E11_W{1'b0}}),
+                .max_y  (-e11),
+                .max_out(even)
+            );
+
+            ajk_maxstar #(
+                .WIDTH(E11_W)
+            ) u_odd (
+                .max_x  (neg_vb),
+                .max_y  (neg_va),
+                .max_out(odd)
+            );
+
+            assign even_next[lane*PM_W+:PM_W] = even;
+            assign odd_next[lane*PM_W+:PM_W]  = odd;
+
+            assign diff = {pair_even_p2[lane*PM_W+PM_W-1], pair_even_p2[lane*PM_W+:PM_W]} -
+                          {pair_odd_p2[lane*PM_W+PM_W-1], pair_odd_p2[lane*PM_W+:PM_W]};
+
+            assign parity_next[lane*LLR_W+:LLR_W] = (diff > $signed({{(PM_W - LLR_W + 1) {1'b0}}, LLR_POS})) ?
+                                                    LLR_POS :
+                                                    (diff < $signed({{(PM_W - LLR_W + 1) {1'b1}}, LLR_NEG})) ?
+                                                    LLR_NEG : diff[LLR_W-1:0];
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (pair_valid_p1) begin
+            pair_even_p2 <= even_next;
+            pair_odd_p2  <= odd_next;
+        end
+        if (pair_valid_p2) begin
+            pair_parity_q[pair_word_p2] <= parity_next;
+        end
+    end
+
+    // PAIR MESSAGES
+    // Both pair messages are formed as max*(0, -(v + W)) - max*(-W, -v), where v is
+    // vb for slot 1a and va for slot 1b. Shifting both max* operands by the message's
+    // own input removes the final subtraction and is exact in these widths.
+    reg                pair_valid_x1;
+    reg                pair_word_x1;
+    reg                pair_valid_x2;
+    reg                pair_word_x2;
+    reg                pair_valid_x3;
+    reg                pair_word_x3;
+    reg  [E11_VEC-1:0] pair_vbl1_x1;
+    reg  [E11_VEC-1:0] pair_val1_x1;
+    reg  [E11_VEC-1:0] pair_w_x2;
+    reg  [D_VEC-1:0]   pair_d01_x2;
+    reg  [D_VEC-1:0]   pair_d10_x2;
+    reg  [MSG_W-1:0]   pair_l2_x2;
+    reg  [DM_VEC-1:0]  pair_a_even_x3;
+    reg  [DM_VEC-1:0]  pair_a_odd_x3;
+    reg  [DM_VEC-1:0]  pair_b_even_x3;
+    reg  [DM_VEC-1:0]  pair_b_odd_x3;
+    reg  [MSG_W-1:0]   pair_virtual_q [0:1];
+    reg  [MSG_W-1:0]   pair_msg_a_q [0:1];
+    reg  [MSG_W-1:0]   pair_msg_b_q [0:1];
+
+    wire [E11_VEC-1:0] vbl1_next;
+    wire [E11_VEC-1:0] val1_next;
+    wire [E11_VEC-1:0] w_next;
+    wire [D_VEC-1:0]   d01_next;
+    wire [D_VEC-1:0]   d10_next;
+    wire [MSG_W-1:0]   virtual_next;
+    wire [DM_VEC-1:0]  a_even_next;
+    wire [DM_VEC-1:0]  a_odd_next;
+    wire [DM_VEC-1:0]  b_even_next;
+    wire [DM_VEC-1:0]  b_odd_next;
+    wire [MSG_W-1:0]   msg_a_next;
+    wire [MSG_W-1:0]   msg_b_next;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            pair_valid_x1 <= 1'b0;
+            pair_word_x1  <= 1'b0;
+            pair_valid_x2 <= 1'b0;
+            pair_word_x2  <= 1'b0;
+            pair_valid_x3 <= 1'b0;
+            pair_word_x3  <= 1'b0;
+        end else begin
+            pair_valid_x1 <= pair_valid_x0;
+            pair_valid_x2 <= pair_valid_x1;
+            pair_valid_x3 <= pair_valid_x2;
+            if (pair_valid_x0) begin
+                pair_word_x1 <= pair_word_x0;
+            end
+            if (pair_valid_x1) begin
+                pair_word_x2 <= pair_word_x1;
+            end
+            if (pair_valid_x2) begin
+                pair_word_x3 <= pair_word_x2;
+            end
+        end
+    end
+
+    generate
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_exchange
+            // x0: inputs plus L1
+            wire signed [LLR_W-1:0] l1_x0 = pair_fold1[pair_word_x0*MSG_W+lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] va_x0 = pair_va_q[pair_word_x0][lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] vb_x0 = pair_vb_q[pair_word_x0][lane*LLR_W+:LLR_W];
+
+            assign vbl1_next[lane*E11_W+:E11_W] = {vb_x0[LLR_W-1], vb_x0} + {l1_x0[LLR_W-1], l1_x0};
+            assign val1_next[lane*E11_W+:E11_W] = {va_x0[LLR_W-1], va_x0} + {l1_x0[LLR_W-1], l1_x0};
+
+            // x1: W and the odd-state sums
+            wire signed [LLR_W-1:0] l1_x1   = pair_fold1[pair_word_x1*MSG_W+lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] l2_x1   = pair_l2_x1[lane*LLR_W+:LLR_W];
+            wire signed [E11_W-1:0] vbl1_x1 = pair_vbl1_x1[lane*E11_W+:E11_W];
+            wire signed [E11_W-1:0] val1_x1 = pair_val1_x1[lane*E11_W+:E11_W];
+
+            assign w_next[lane*E11_W+:E11_W] = {l1_x1[LLR_W-1], l1_x1} + {l2_x1[LLR_W-1], l2_x1};
+            assign d01_next[lane*D_W+:D_W]   = {vbl1_x1[E11_W-1], vbl1_x1} +
+                                               {{2{l2_x1[LLR_W-1]}}, l2_x1};
+            assign d10_next[lane*D_W+:D_W]   = {val1_x1[E11_W-1], val1_x1} +
+                                               {{2{l2_x1[LLR_W-1]}}, l2_x1};
+
+            // x2: V and the four max* terms
+            wire signed [LLR_W-1:0] parity_x2 = pair_parity_q[pair_word_x2][lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] l2_x2     = pair_l2_x2[lane*LLR_W+:LLR_W];
+            wire signed [E11_W-1:0] v_sum     = {parity_x2[LLR_W-1], parity_x2} + {l2_x2[LLR_W-1], l2_x2};
+            wire signed [LLR_W-1:0] va_x2     = pair_va_q[pair_word_x2][lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] vb_x2     = pair_vb_q[pair_word_x2][lane*LLR_W+:LLR_W];
+            wire signed [E11_W-1:0] w_x2      = pair_w_x2[lane*E11_W+:E11_W];
+            wire signed [D_W-1:0]   neg_w     = -{w_x2[E11_W-1], w_x2};
+            wire signed [D_W-1:0]   neg_va    = -{{2{va_x2[LLR_W-1]}}, va_x2};
+            wire signed [D_W-1:0]   neg_vb    = -{{2{vb_x2[LLR_W-1]}}, vb_x2};
+            wire signed [D_W-1:0]   neg_d01   = -pair_d01_x2[lane*D_W+:D_W];
+            wire signed [D_W-1:0]   neg_d10   = -pair_d10_x2[lane*D_W+:D_W];
+            wire signed [DM_W-1:0]  a_even;
+            wire signed [DM_W-1:0]  a_odd;
+            wire signed [DM_W-1:0]  b_even;
+            wire signed [DM_W-1:0]  b_odd;
+
+            assign virtual_next[lane*LLR_W+:LLR_W] = (v_sum > $signed({1'b0, LLR_POS})) ? LLR_POS :
+                                                     (v_sum < $signed({1'b1, LLR_NEG})) ? LLR_NEG :
+                                                     v_sum[LLR_W-1:0];
+
+            ajk_maxstar #(
+                .WIDTH(D_W)
+            ) u_a_even (
+                .max_x  ({D_W{1'b0}}),
+                .max_y  (neg_d01),
+                .max_out(a_even)
+            );
+
+            ajk_maxstar #(
+                .WIDTH(D_W)
+            ) u_a_odd (
+                .max_x  (neg_w),
+                .max_y  (neg_vb),
+                .max_out(a_odd)
+            );
+
+            ajk_maxstar #(
+                .WIDTH(D_W)
+            ) u_b_even (
+                .max_x  ({D_W{1'b0}}),
+                .max_y  (neg_d10),
+                .max_out(b_even)
+            );
+
+            ajk_maxstar #(
+                .WIDTH(D_W)
+            ) u_b_odd (
+                .max_x  (neg_w),
+                .max_y  (neg_va),
+                .max_out(b_odd)
+            );
+
+            assign a_even_next[lane*DM_W+:DM_W] = a_even;
+            assign a_odd_next[lane*DM_W+:DM_W]  = a_odd;
+            assign b_even_next[lane*DM_W+:DM_W] = b_even;
+            assign b_odd_next[lane*DM_W+:DM_W]  = b_odd;
+
+            // x3: differences and saturation
+            wire signed [DM_W:0] a_diff = {pair_a_even_x3[lane*DM_W+DM_W-1], pair_a_even_x3[lane*DM_W+:DM_W]} -
+                                          {pair_a_odd_x3[lane*DM_W+DM_W-1], pair_a_odd_x3[lane*DM_W+:DM_W]};
+            wire signed [DM_W:0] b_diff = {pair_b_even_x3[lane*DM_W+DM_W-1], pair_b_even_x3[lane*DM_W+:DM_W]} -
+                                          {pair_b_odd_x3[lane*DM_W+DM_W-1], pair_b_odd_x3[lane*DM_W+:DM_W]};
+
+            assign msg_a_next[lane*LLR_W+:LLR_W] = (a_diff > $signed({{(DM_W - LLR_W + 1) {1'b0}}, LLR_POS})) ?
+                                                   LLR_POS :
+                                                   (a_diff < $signed({{(DM_W - LLR_W + 1) {1'b1}}, LLR_NEG})) ?
+                                                   LLR_NEG : a_diff[LLR_W-1:0];
+            assign msg_b_next[lane*LLR_W+:LLR_W] = (b_diff > $signed({{(DM_W - LLR_W + 1) {1'b0}}, LLR_POS})) ?
+                                                   LLR_POS :
+                                                   (b_diff < $signed({{(DM_W - LLR_W + 1) {1'b1}}, LLR_NEG})) ?
+                                                   LLR_NEG : b_diff[LLR_W-1:0];
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (pair_valid_x0) begin
+            pair_vbl1_x1 <= vbl1_next;
+            pair_val1_x1 <= val1_next;
+        end
+        if (pair_valid_x1) begin
+            pair_w_x2   <= w_next;
+            pair_d01_x2 <= d01_next;
+            pair_d10_x2 <= d10_next;
+            pair_l2_x2  <= pair_l2_x1;
+        end
+        if (pair_valid_x2) begin
+            pair_virtual_q[pair_word_x2] <= virtual_next;
+            pair_a_even_x3               <= a_even_next;
+            pair_a_odd_x3                <= a_odd_next;
+            pair_b_even_x3               <= b_even_next;
+            pair_b_odd_x3                <= b_odd_next;
+        end
+        if (pair_valid_x3) begin
+            pair_msg_a_q[pair_word_x3] <= msg_a_next;
+            pair_msg_b_q[pair_word_x3] <= msg_b_next;
+        end
+    end
+
+    // OUTPUTS
+    assign pair_parity  = {pair_parity_q[1], pair_parity_q[0]};
+    assign pair_virtual = {pair_virtual_q[1], pair_virtual_q[0]};
+    assign pair_msg_a   = {pair_msg_a_q[1], pair_msg_a_q[0]};
+    assign pair_msg_b   = {pair_msg_b_q[1], pair_msg_b_q[0]};
+    assign pair_busy    = pair_valid_p1 || pair_valid_p2 || pair_valid_x1 || pair_valid_x2 ||
+                          pair_valid_x3;
+
+endmodule
