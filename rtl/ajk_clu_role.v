@@ -104,8 +104,8 @@ module ajk_clu_role #(
             assign start = (role_collect_s1 && negate) ? -v : v;
             assign next  = fold_empty_in ? start : step;
             assign fold_next[lane*LLR_W+:LLR_W] = next;
-            assign fold_final[lane*LLR_W+:LLR_W] = !fold_empty_next ? next :
-                                                   negate ? LLR_NEG : LLR_POS;
+            assign fold_final[lane*LLR_W+:LLR_W] = fold_empty_next ? (negate ? LLR_NEG : LLR_POS) :
+                                                   role_rem_s1 ? next : acc;
 
             // Prefix against suffix. An empty prefix leaves the suffix, which still
             // needs the syndrome sign that the prefix would have carried.
