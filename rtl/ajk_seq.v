@@ -1,0 +1,381 @@
+// Sequencer: job and iteration control, read-beat issue, early stop, abort and oscillation counts.
+
+module ajk_seq #(
+    parameter integer LANES              = 121,
+    parameter integer CLUSTER_ENABLE     = 1,
+    parameter integer SOFT_OUTPUT_ENABLE = 1
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+
+    // CONFIGURATION
+    input  wire [3:0]               cfg_lift_m,
+    input  wire                     cfg_fold2,
+    input  wire [6:0]               cfg_lane_count,
+    input  wire [7:0]               cfg_rows,
+    input  wire [7:0]               cfg_iter_cap,
+    input  wire                     cfg_layered,
+    input  wire [4*4-1:0]           cfg_row_weight,
+    input  wire [3:0]               cfg_row_plain,
+    input  wire [32*3-1:0]          cfg_slot_bcol,
+    input  wire [31:0]              cfg_slot_word_off,
+    input  wire [32*7-1:0]          cfg_slot_group_rot,
+    input  wire [32*4-1:0]          cfg_slot_lane_rot,
+    input  wire [4:0]               cfg_type_count,
+    input  wire [16*2-1:0]          cfg_type_row1,
+    input  wire [16*2-1:0]          cfg_type_row2,
+
+    // HOST
+    input  wire                     host_job_valid,
+    input  wire [7:0]               host_job_tag,
+    input  wire [1:0]               host_job_error,
+    input  wire [143:0]             host_job_syndrome,
+    output wire                     seq_job_take,
+    output wire                     seq_busy,
+    input  wire                     host_abort_valid,
+    input  wire [7:0]               host_abort_tag,
+
+    // READ BEATS
+    output wire                     seq_rd_valid,
+    output wire [2:0]               seq_rd_post_word,
+    output wire [7:0]               seq_rd_entry,
+    output wire [6:0]               seq_rd_group_rot,
+    output wire [3:0]               seq_rd_lane_rot,
+    output wire                     seq_rd_first_iter,
+    output wire [35:0]              seq_rd_tag,
+    output wire [LANES-1:0]         seq_rd_syndrome,
+    output reg                      seq_bank,
+
+    // VARIABLE UNIT
+    output wire                     seq_job_start,
+    output wire                     seq_flood_swap,
+    output wire                     seq_layer_end,
+    output wire                     seq_snapshot,
+    input  wire                     vnu_acc_last,
+    input  wire [8*LANES-1:0]       vnu_snap,
+
+    // OUTPUT UNIT
+    output reg  [4*LANES-1:0]       seq_syndrome,
+    output wire                     seq_chk_start,
+    input  wire                     out_chk_done,
+    input  wire [8:0]               out_chk_resid,
+    output wire                     seq_done_valid,
+    output reg  [7:0]               seq_done_tag,
+    output reg  [7:0]               seq_done_iter,
+    output reg                      seq_done_aborted,
+    output reg  [1:0]               seq_done_error,
+    output wire [8*LANES*4-1:0]     seq_osc_count,
+    input  wire                     out_done_ready,
+
+    // DRAIN
+    input  wire                     msg_idle,
+    input  wire                     cnu_idle,
+    input  wire                     clu_idle,
+    input  wire                     vnu_idle
+);
+
+`include "ajk_defs.vh"
+
+    localparam integer ITER_W = AJK_ITER_W;
+
+    // JOB STATES
+    localparam [3:0] ST_IDLE       = 4'd0;
+    localparam [3:0] ST_START      = 4'd1;   // load priors
+    localparam [3:0] ST_PRIOR_SNAP = 4'd2;
+    localparam [3:0] ST_PRIOR_CHK  = 4'd3;
+    localparam [3:0] ST_RUN        = 4'd4;   // beats of an iteration or a layer in flight
+    localparam [3:0] ST_HOLD       = 4'd5;   // flooding, iteration drained, previous check busy
+    localparam [3:0] ST_SNAP       = 4'd6;
+    localparam [3:0] ST_CHK        = 4'd7;
+    localparam [3:0] ST_WAIT_CHK   = 4'd8;   // no iteration running, check busy
+    localparam [3:0] ST_END        = 4'd9;   // estimate fixed, drain and hand over
+
+    reg  [3:0]          seq_state;
+    reg  [7:0]          seq_job_tag;
+    reg                 seq_job_bad;            // packet error, not decoded
+    reg  [ITER_W-1:0]   seq_iter_run;           // iteration issued last
+    reg  [ITER_W-1:0]   seq_iter_end;           // iteration drained last
+    reg                 seq_chk_busy;
+    reg  [ITER_W-1:0]   seq_chk_iter;           // iteration of the estimate under check
+    reg                 seq_chk_final;          // that iteration is the cap
+    reg                 seq_abort_pending;
+
+    // BEAT GENERATOR CONTROL
+    wire                beat_busy;
+    wire                beat_iter_done;
+    wire                beat_load;
+    reg                 beat_go;
+    wire                beat_stop;
+
+    // EVENTS
+    wire flooding     = !cfg_layered;
+    wire all_idle     = !beat_busy && msg_idle && cnu_idle && clu_idle && vnu_idle;
+    wire chk_pass     = (out_chk_resid == {AJK_RESID_W{1'b0}});
+    wire chk_done     = out_chk_done && seq_chk_busy;
+    wire chk_end      = chk_done && (chk_pass || seq_chk_final || seq_abort_pending);
+    wire chk_continue = chk_done && !chk_end;
+    wire acc_last     = vnu_acc_last && (seq_state == ST_RUN) && !chk_end;
+    wire iter_more    = (seq_iter_run < cfg_iter_cap);
+    wire cap_zero     = (cfg_iter_cap == {ITER_W{1'b0}});
+
+    // An iteration ends at the drain of its last group. In flooding it may have
+    // to wait for the check of the previous estimate, because out holds one
+    // estimate under check at a time.
+    wire layer_next   = acc_last && !flooding && !beat_iter_done;
+    wire iter_drained = acc_last && (flooding || beat_iter_done);
+    wire swap_now     = flooding && ((iter_drained && (!seq_chk_busy || chk_continue)) ||
+                                     ((seq_state == ST_HOLD) && chk_continue));
+
+    assign seq_job_take   = host_job_valid && (seq_state == ST_IDLE);
+    assign seq_busy       = (seq_state != ST_IDLE);
+    assign seq_job_start  = (seq_state == ST_START);
+    assign seq_flood_swap = swap_now;
+    assign seq_layer_end  = acc_last && !flooding;
+    assign seq_snapshot   = (seq_state == ST_PRIOR_SNAP) || (seq_state == ST_SNAP);
+    assign seq_chk_start  = (seq_state == ST_PRIOR_CHK) || (seq_state == ST_CHK);
+    assign seq_done_valid = (seq_state == ST_END) && all_idle && out_done_ready;
+    assign beat_load      = seq_job_take && (host_job_error == AJK_JOB_OK);
+    assign beat_stop      = (seq_state == ST_END) || chk_end;
+
+    // JOB CONTROL
+    // The next group is released in the cycle of the swap or layer end, so its
+    // first beat reads the new posteriors one cycle later.
+    always @(*) begin
+        case (seq_state)
+            ST_START:    beat_go = flooding && !cap_zero;
+            ST_RUN:      beat_go = layer_next || (swap_now && iter_more);
+            ST_HOLD:     beat_go = swap_now && iter_more;
+            ST_WAIT_CHK: beat_go = chk_continue;
+            default:     beat_go = 1'b0;
+        endcase
+    end
+
+    wire iter_go = beat_go && beat_iter_done;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            seq_state <= ST_IDLE;
+        end else begin
+            case (seq_state)
+                ST_IDLE: begin
+                    if (seq_job_take) begin
+                        seq_state <= (host_job_error == AJK_JOB_OK) ? ST_START : ST_END;
+                    end
+                end
+                ST_START: begin
+                    seq_state <= ST_PRIOR_SNAP;
+                end
+                ST_PRIOR_SNAP: begin
+                    seq_state <= ST_PRIOR_CHK;
+                end
+                ST_PRIOR_CHK: begin
+                    seq_state <= (flooding && !cap_zero) ? ST_RUN : ST_WAIT_CHK;
+                end
+                ST_RUN: begin
+                    if (chk_end) begin
+                        seq_state <= ST_END;
+                    end else if (iter_drained) begin
+                        seq_state <= (!flooding || swap_now) ? ST_SNAP : ST_HOLD;
+                    end
+                end
+                ST_HOLD: begin
+                    if (chk_end) begin
+                        seq_state <= ST_END;
+                    end else if (chk_continue) begin
+                        seq_state <= ST_SNAP;
+                    end
+                end
+                ST_SNAP: begin
+                    seq_state <= ST_CHK;
+                end
+                ST_CHK: begin
+                    seq_state <= (seq_iter_run != seq_iter_end) ? ST_RUN : ST_WAIT_CHK;
+                end
+                ST_WAIT_CHK: begin
+                    if (chk_end) begin
+                        seq_state <= ST_END;
+                    end else if (chk_continue) begin
+                        seq_state <= ST_RUN;
+                    end
+                end
+                ST_END: begin
+                    if (seq_done_valid) begin
+                        seq_state <= ST_IDLE;
+                    end
+                end
+                default: begin
+                    seq_state <= ST_IDLE;
+                end
+            endcase
+        end
+    end
+
+    // ITERATIONS
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            seq_iter_run <= {ITER_W{1'b0}};
+            seq_iter_end <= {ITER_W{1'b0}};
+            seq_bank     <= 1'b0;
+        end else if (seq_job_take) begin
+            seq_iter_run <= {ITER_W{1'b0}};
+            seq_iter_end <= {ITER_W{1'b0}};
+            seq_bank     <= 1'b0;
+        end else begin
+            if (iter_go) begin
+                seq_iter_run <= seq_iter_run + 1'b1;
+                seq_bank     <= !seq_bank;
+            end
+            if (iter_drained) begin
+                seq_iter_end <= seq_iter_run;
+            end
+        end
+    end
+
+    // CHECKS
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            seq_chk_busy  <= 1'b0;
+            seq_chk_iter  <= {ITER_W{1'b0}};
+            seq_chk_final <= 1'b0;
+        end else if (seq_state == ST_PRIOR_CHK) begin
+            seq_chk_busy  <= 1'b1;
+            seq_chk_iter  <= {ITER_W{1'b0}};
+            seq_chk_final <= cap_zero;
+        end else if (seq_state == ST_CHK) begin
+            seq_chk_busy  <= 1'b1;
+            seq_chk_iter  <= seq_iter_end;
+            seq_chk_final <= (seq_iter_end == cfg_iter_cap);
+        end else if (out_chk_done) begin
+            seq_chk_busy  <= 1'b0;
+        end
+    end
+
+    // ABORT
+    // A request counts only for a check that completes in a later cycle, and
+    // only while the job's final check is still to come.
+    wire abort_take = host_abort_valid && seq_busy && !seq_job_bad &&
+                      (seq_state != ST_END) && !chk_end && (host_abort_tag == seq_job_tag);
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            seq_abort_pending <= 1'b0;
+        end else if (seq_job_take || seq_done_valid) begin
+            seq_abort_pending <= 1'b0;
+        end else if (abort_take) begin
+            seq_abort_pending <= 1'b1;
+        end
+    end
+
+    // JOB RECORD
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            seq_job_tag      <= 8'd0;
+            seq_job_bad      <= 1'b0;
+            seq_done_tag     <= 8'd0;
+            seq_done_iter    <= 8'd0;
+            seq_done_aborted <= 1'b0;
+            seq_done_error   <= 2'd0;
+        end else if (seq_job_take) begin
+            seq_job_tag      <= host_job_tag;
+            seq_job_bad      <= (host_job_error != AJK_JOB_OK);
+            seq_done_tag     <= host_job_tag;
+            seq_done_iter    <= 8'd0;
+            seq_done_aborted <= 1'b0;
+            seq_done_error   <= host_job_error;
+        end else if (chk_end) begin
+            seq_done_iter    <= seq_chk_iter;
+            seq_done_aborted <= seq_abort_pending && !chk_pass;
+        end
+    end
+
+    // SYNDROME
+    wire [4*LANES-1:0] unpack_words;
+
+    ajk_seq_unpack #(
+        .LANES(LANES)
+    ) u_unpack (
+        .unpack_syndrome(host_job_syndrome),
+        .cfg_fold2      (cfg_fold2),
+        .cfg_lane_count (cfg_lane_count),
+        .cfg_lift_m     (cfg_lift_m),
+        .cfg_rows       (cfg_rows),
+        .unpack_words   (unpack_words)
+    );
+
+    always @(posedge clk) begin
+        if (seq_job_take) begin
+            seq_syndrome <= unpack_words;
+        end
+    end
+
+    // READ BEATS
+    ajk_seq_beat #(
+        .LANES         (LANES),
+        .CLUSTER_ENABLE(CLUSTER_ENABLE)
+    ) u_beat (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .cfg_fold2         (cfg_fold2),
+        .cfg_lane_count    (cfg_lane_count),
+        .cfg_lift_m        (cfg_lift_m),
+        .cfg_layered       (cfg_layered),
+        .cfg_row_weight    (cfg_row_weight),
+        .cfg_row_plain     (cfg_row_plain),
+        .cfg_slot_bcol     (cfg_slot_bcol),
+        .cfg_slot_word_off (cfg_slot_word_off),
+        .cfg_slot_group_rot(cfg_slot_group_rot),
+        .cfg_slot_lane_rot (cfg_slot_lane_rot),
+        .cfg_type_count    (cfg_type_count),
+        .cfg_type_row1     (cfg_type_row1),
+        .cfg_type_row2     (cfg_type_row2),
+        .beat_load         (beat_load),
+        .beat_go           (beat_go),
+        .beat_stop         (beat_stop),
+        .beat_busy         (beat_busy),
+        .beat_iter_done    (beat_iter_done),
+        .seq_syndrome      (seq_syndrome),
+        .seq_rd_valid      (seq_rd_valid),
+        .seq_rd_post_word  (seq_rd_post_word),
+        .seq_rd_entry      (seq_rd_entry),
+        .seq_rd_group_rot  (seq_rd_group_rot),
+        .seq_rd_lane_rot   (seq_rd_lane_rot),
+        .seq_rd_first_iter (seq_rd_first_iter),
+        .seq_rd_tag        (seq_rd_tag),
+        .seq_rd_syndrome   (seq_rd_syndrome)
+    );
+
+    // OSCILLATION COUNTS
+    generate
+        if (SOFT_OUTPUT_ENABLE != 0) begin : g_osc
+            reg osc_snap_valid;
+            reg osc_snap_prior;
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    osc_snap_valid <= 1'b0;
+                    osc_snap_prior <= 1'b0;
+                end else begin
+                    osc_snap_valid <= seq_snapshot;
+                    osc_snap_prior <= (seq_state == ST_PRIOR_SNAP);
+                end
+            end
+
+            ajk_seq_osc #(
+                .LANES(LANES)
+            ) u_osc (
+                .clk           (clk),
+                .rst_n         (rst_n),
+                .osc_clear     (seq_job_start),
+                .osc_snap_valid(osc_snap_valid),
+                .osc_snap_prior(osc_snap_prior),
+                .vnu_snap      (vnu_snap),
+                .seq_osc_count (seq_osc_count)
+            );
+        end else begin : g_no_osc
+            wire unused_snap = ^vnu_snap;
+
+            assign seq_osc_count = {(8 * LANES * AJK_OSC_W) {1'b0}};
+        end
+    endgenerate
+
+endmodule

@@ -1,0 +1,141 @@
+// Natural-order syndrome to check-word layout.
+
+module ajk_seq_unpack #(
+    parameter integer LANES = 121
+) (
+    input  wire [143:0]         unpack_syndrome,  // natural order
+    input  wire                 cfg_fold2,
+    input  wire [6:0]           cfg_lane_count,
+    input  wire [3:0]           cfg_lift_m,
+    input  wire [7:0]           cfg_rows,
+    output wire [4*LANES-1:0]   unpack_words
+);
+
+`include "ajk_defs.vh"
+
+    localparam integer CHECKS  = AJK_MAX_ROWS;
+    localparam integer WORDS   = AJK_CHECK_WORDS;
+    localparam integer SHIFT_W = 9;
+
+    // An m can reach the two-word fold only if some even l gives l*m above LANES
+    // with l*m/2 within it. Lane k of word w then holds check (2*(k div m) + w)*m + k mod m.
+    function integer fold2_reachable;
+        input integer lift_m;
+        integer lift_l;
+        begin
+            fold2_reachable = 0;
+            for (lift_l = 2; lift_l <= AJK_MAX_LIFT; lift_l = lift_l + 2) begin
+                if ((lift_l * lift_m > LANES) && ((lift_l / 2) * lift_m <= LANES)) begin
+                    fold2_reachable = 1;
+                end
+            end
+        end
+    endfunction
+
+    genvar lane;
+    genvar m;
+    genvar word;
+
+    // VALID CHECKS
+    wire [CHECKS-1:0] checks_used;
+    wire [CHECKS-1:0] checks_in;
+
+    generate
+        for (lane = 0; lane < CHECKS; lane = lane + 1) begin : g_check_mask
+            assign checks_used[lane] = (lane < cfg_rows);
+        end
+    endgenerate
+
+    assign checks_in = unpack_syndrome & checks_used;
+
+    // LANES IN USE
+    wire [LANES-1:0] lanes_used;
+
+    generate
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_mask
+            assign lanes_used[lane] = (lane < cfg_lane_count);
+        end
+    endgenerate
+
+    // ONE-WORD FOLD
+    // A block row is N = l*m contiguous checks, so check word R is the syndrome
+    // shifted down by R*N.
+    wire [SHIFT_W-1:0] block_size  = {2'b00, cfg_lane_count};
+    wire [SHIFT_W-1:0] block_size2 = {1'b0, cfg_lane_count, 1'b0};
+    wire [SHIFT_W-1:0] block_size3 = block_size + block_size2;
+    wire [SHIFT_W-1:0] word_shift [0:WORDS-1];
+    wire [LANES-1:0]   fold1_words [0:WORDS-1];
+
+    assign word_shift[0] = {SHIFT_W{1'b0}};
+    assign word_shift[1] = block_size;
+    assign word_shift[2] = block_size2;
+    assign word_shift[3] = block_size3;
+
+    generate
+        for (word = 0; word < WORDS; word = word + 1) begin : g_fold1
+            wire [CHECKS-1:0] shifted = checks_in >> word_shift[word];
+
+            if (LANES >= CHECKS) begin : g_wide
+                assign fold1_words[word] = {{(LANES - CHECKS) {1'b0}}, shifted};
+            end else begin : g_narrow
+                wire unused_tail = ^shifted[CHECKS-1:LANES];
+
+                assign fold1_words[word] = shifted[LANES-1:0];
+            end
+        end
+    endgenerate
+
+    // TWO-WORD FOLD
+    // One wiring pattern for every m that can fold in two, selected by cfg_lift_m.
+    wire [LANES-1:0] fold2_pattern [0:2*AJK_MAX_LIFT+1];
+    wire [LANES-1:0] fold2_words   [0:1];
+
+    assign fold2_pattern[0] = {LANES{1'b0}};
+    assign fold2_pattern[1] = {LANES{1'b0}};
+
+    generate
+        for (m = 1; m <= AJK_MAX_LIFT; m = m + 1) begin : g_fold2_m
+            for (word = 0; word < 2; word = word + 1) begin : g_word
+                wire [LANES-1:0] pattern;
+
+                if (fold2_reachable(m) != 0) begin : g_reachable
+                    wire m_selected = (cfg_lift_m == m);
+
+                    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+                        localparam integer CHECK = (2 * (lane / m) + word) * m + lane % m;
+
+                        if (CHECK < CHECKS) begin : g_wire
+                            assign pattern[lane] = m_selected & checks_in[CHECK];
+                        end else begin : g_none
+                            assign pattern[lane] = 1'b0;
+                        end
+                    end
+                end else begin : g_unreachable
+                    assign pattern = {LANES{1'b0}};
+                end
+
+                assign fold2_pattern[2*m+word] = fold2_pattern[2*(m-1)+word] | pattern;
+            end
+        end
+    endgenerate
+
+    assign fold2_words[0] = fold2_pattern[2*AJK_MAX_LIFT];
+    assign fold2_words[1] = fold2_pattern[2*AJK_MAX_LIFT+1];
+
+    // SELECT
+    generate
+        for (word = 0; word < WORDS; word = word + 1) begin : g_select
+            wire [LANES-1:0] fold2_word;
+
+            if (word < 2) begin : g_two
+                assign fold2_word = fold2_words[word];
+            end else begin : g_none
+                assign fold2_word = {LANES{1'b0}};
+            end
+
+            assign unpack_words[word*LANES+:LANES] = lanes_used &
+                (cfg_fold2 ? fold2_word : fold1_words[word]);
+        end
+    endgenerate
+
+endmodule
