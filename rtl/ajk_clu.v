@@ -193,8 +193,10 @@ module ajk_clu #(
     // PREFIX MEMORY
     // Written by the fold stage of collect beats, read by emit beats on arrival.
     // The emit gap keeps the two apart.
-    wire [PREFIX_AW-1:0] prefix_waddr = {clu_side_s1, clu_word_s1, clu_slot_s1};
-    wire [PREFIX_AW-1:0] prefix_raddr = {side_in, word_in, slot_in};
+    wire                 prefix_enable = clu_collect_s1 || emit_in;
+    wire                 prefix_write  = clu_collect_s1;
+    wire [PREFIX_AW-1:0] prefix_addr   = clu_collect_s1 ? {clu_side_s1, clu_word_s1, clu_slot_s1} :
+                                                          {side_in, word_in, slot_in};
     wire [MSG_W-1:0]     role1_prefix_wdata;
     wire [MSG_W-1:0]     role2_prefix_wdata;
     wire                 role1_prefix_wempty;
@@ -206,9 +208,9 @@ module ajk_clu #(
         .WIDTH(PREFIX_W)
     ) u_prefix (
         .clk       (clk),
-        .ram_enable(clu_collect_s1 || emit_in),
-        .ram_write (clu_collect_s1),
-        .ram_addr  (clu_collect_s1 ? prefix_waddr : prefix_raddr),
+        .ram_enable(prefix_enable),
+        .ram_write (prefix_write),
+        .ram_addr  (prefix_addr),
         .ram_wdata ({role2_prefix_wempty, role1_prefix_wempty, role2_prefix_wdata, role1_prefix_wdata}),
         .ram_rdata (prefix_rdata)
     );

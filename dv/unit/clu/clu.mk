@@ -1,0 +1,36 @@
+# Cluster unit testbench against the fixed-point reference model.
+
+CLU_DIR     := dv/unit/clu
+CLU_BUILD   := $(BUILD)/clu
+CLU_MODEL_C := dv/model/ajk_model.c dv/model/ajk_model_float.c dv/model/ajk_case.c dv/model/ajk_dpi.c
+
+# Runs as name:seed. The random_state run also starts every register of the unit at random.
+CLU_SEED_NOMINAL      := 1
+CLU_SEED_ALTERNATE    := 2
+CLU_SEED_RANDOM_STATE := 3
+CLU_RUNS := nominal:$(CLU_SEED_NOMINAL) alternate:$(CLU_SEED_ALTERNATE) random_state:$(CLU_SEED_RANDOM_STATE)
+
+CLU_SIM = $(SIM) -f $(CLU_DIR)/clu.f $(CLU_MODEL_C) --top tb_clu
+
+.PHONY: test-clu
+
+test: test-clu
+
+test-clu:
+	@mkdir -p $(CLU_BUILD)
+	@passed=0; failed=0; \
+	for run in $(CLU_RUNS); do \
+	  name=$${run%%:*}; seed=$${run##*:}; log=$(CLU_BUILD)/$$name.log; \
+	  extra=""; \
+	  if [ "$$name" = random_state ]; then extra="$(call SIM_RANDOM_STATE,$$seed,ajk_clu)"; fi; \
+	  $(CLU_SIM) --seed $$seed +seed=$$seed $$extra > $$log 2>&1; status=$$?; \
+	  run_passed=$$(grep -c '^PASS ' $$log); run_failed=$$(grep -c '^FAIL ' $$log); \
+	  passed=$$((passed + run_passed)); failed=$$((failed + run_failed)); \
+	  grep -h '^FAIL ' $$log | sed "s/^/$$name: /"; \
+	  if [ $$status -ne 0 ] || ! grep -q '^[0-9]* passed, [0-9]* failed$$' $$log; then \
+	    echo "$$name: run ended with status $$status or without its summary, see $$log"; \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]

@@ -1,0 +1,780 @@
+// Unit testbench of the cluster-region check unit against the fixed-point reference model.
+
+`timescale 1ns / 1ps
+
+module tb_clu;
+
+`include "ajk_defs.vh"
+`include "ajk_dpi.svh"
+
+    localparam int LANES      = 121;
+    localparam int MSG_W      = LANES * 10;
+    localparam int POST_W     = LANES * 17;
+    localparam int WATCHDOG   = 200000;   // cycles for the whole run
+    localparam int DRAIN_WAIT = 64;       // cycles for the unit to go idle after the last beat
+
+    // CLOCK AND RESET
+    logic clk = 1'b0;
+    logic rst_n = 1'b0;
+    longint unsigned cycle = 0;
+
+    always #5 clk = ~clk;
+    always @(posedge clk) cycle <= cycle + 1;
+
+    // DUT
+    logic [3:0]          cfg_lift_m;
+    logic [6:0]          cfg_lane_count;
+    logic [LANES*4-1:0]  cfg_lane_j;
+    logic                cfg_fold2;
+    logic [31:0]         cfg_type_row1;
+    logic [31:0]         cfg_type_row2;
+    logic [47:0]         cfg_type_slot1a;
+    logic [47:0]         cfg_type_slot1b;
+    logic [47:0]         cfg_type_slot2a;
+    logic [47:0]         cfg_type_slot2b;
+    logic [95:0]         cfg_type_w_rem;
+    logic [95:0]         cfg_type_w_pair;
+    logic [15:0]         cfg_type_xchg_word_off;
+    logic [111:0]        cfg_type_xchg_group_rot;
+    logic [63:0]         cfg_type_xchg_lane_rot;
+
+    logic                msg_beat_valid;
+    logic [POST_W-1:0]   msg_beat_post;
+    logic [MSG_W-1:0]    msg_beat_old0;
+    logic [MSG_W-1:0]    msg_beat_old1;
+    logic [35:0]         msg_beat_tag;
+    logic [LANES-1:0]    msg_beat_syndrome;
+
+    logic                clu_em_valid;
+    logic [MSG_W-1:0]    clu_em_new0;
+    logic [MSG_W-1:0]    clu_em_new1;
+    logic [MSG_W-1:0]    clu_em_old0;
+    logic [MSG_W-1:0]    clu_em_old1;
+    logic [1:0]          clu_em_plane_en;
+    logic [5:0]          clu_em_weight0;
+    logic [5:0]          clu_em_weight1;
+    logic [7:0]          clu_em_entry;
+    logic [2:0]          clu_em_post_word;
+    logic [6:0]          clu_em_group_rot;
+    logic [3:0]          clu_em_lane_rot;
+    logic                clu_em_pass_last;
+    logic                clu_idle;
+
+    ajk_clu #(
+        .LANES(LANES)
+    ) u_dut (
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .cfg_lift_m             (cfg_lift_m),
+        .cfg_lane_count         (cfg_lane_count),
+        .cfg_lane_j             (cfg_lane_j),
+        .cfg_fold2              (cfg_fold2),
+        .cfg_type_row1          (cfg_type_row1),
+        .cfg_type_row2          (cfg_type_row2),
+        .cfg_type_slot1a        (cfg_type_slot1a),
+        .cfg_type_slot1b        (cfg_type_slot1b),
+        .cfg_type_slot2a        (cfg_type_slot2a),
+        .cfg_type_slot2b        (cfg_type_slot2b),
+        .cfg_type_w_rem         (cfg_type_w_rem),
+        .cfg_type_w_pair        (cfg_type_w_pair),
+        .cfg_type_xchg_word_off (cfg_type_xchg_word_off),
+        .cfg_type_xchg_group_rot(cfg_type_xchg_group_rot),
+        .cfg_type_xchg_lane_rot (cfg_type_xchg_lane_rot),
+        .msg_beat_valid         (msg_beat_valid),
+        .msg_beat_post          (msg_beat_post),
+        .msg_beat_old0          (msg_beat_old0),
+        .msg_beat_old1          (msg_beat_old1),
+        .msg_beat_tag           (msg_beat_tag),
+        .msg_beat_syndrome      (msg_beat_syndrome),
+        .clu_em_valid           (clu_em_valid),
+        .clu_em_new0            (clu_em_new0),
+        .clu_em_new1            (clu_em_new1),
+        .clu_em_old0            (clu_em_old0),
+        .clu_em_old1            (clu_em_old1),
+        .clu_em_plane_en        (clu_em_plane_en),
+        .clu_em_weight0         (clu_em_weight0),
+        .clu_em_weight1         (clu_em_weight1),
+        .clu_em_entry           (clu_em_entry),
+        .clu_em_post_word       (clu_em_post_word),
+        .clu_em_group_rot       (clu_em_group_rot),
+        .clu_em_lane_rot        (clu_em_lane_rot),
+        .clu_em_pass_last       (clu_em_pass_last),
+        .clu_idle               (clu_idle)
+    );
+
+    // RANDOM NUMBERS
+    // A generator of our own keeps every simulator on the same sequence for a seed.
+    int unsigned rnd_state = 32'h1234_5678;
+
+    function automatic int unsigned rnd();
+        rnd_state = rnd_state ^ (rnd_state << 13);
+        rnd_state = rnd_state ^ (rnd_state >> 17);
+        rnd_state = rnd_state ^ (rnd_state << 5);
+        return rnd_state;
+    endfunction
+
+    function automatic int rnd_range(int low, int high);
+        return low + int'(rnd() % unsigned'(high - low + 1));
+    endfunction
+
+    // CODE UNDER TEST
+    string code_name;
+    int    code_l;
+    int    code_m;
+    int    code_rows;
+    int    code_cols;
+    int    code_d[4];
+    int    code_bcol[4][8];
+    int    code_x[4][8];
+    int    code_y[4][8];
+    int    code_types;
+    int    type_row1[16];
+    int    type_row2[16];
+    int    type_slot[16][4];
+    int    type_w_rem[16];
+    int    type_w_pair[16];
+    int    type_pass[16];
+
+    int    fold;
+    int    groups;
+    int    lane_count;
+
+    task automatic code_begin(string name, int l, int m, int rows, int cols);
+        code_name  = name;
+        code_l     = l;
+        code_m     = m;
+        code_rows  = rows;
+        code_cols  = cols;
+        code_types = 0;
+        for (int r = 0; r < 4; r++) code_d[r] = 0;
+    endtask
+
+    task automatic code_slot(int row, int bcol, int x, int y);
+        code_bcol[row][code_d[row]] = bcol;
+        code_x[row][code_d[row]]    = x;
+        code_y[row][code_d[row]]    = y;
+        code_d[row]++;
+    endtask
+
+    task automatic code_type(int row1, int row2, int s1a, int s1b, int s2a, int s2b);
+        type_row1[code_types]    = row1;
+        type_row2[code_types]    = row2;
+        type_slot[code_types][0] = s1a;
+        type_slot[code_types][1] = s1b;
+        type_slot[code_types][2] = s2a;
+        type_slot[code_types][3] = s2b;
+        type_w_rem[code_types]   = rnd_range(-32, 31);
+        type_w_pair[code_types]  = rnd_range(-32, 31);
+        code_types++;
+    endtask
+
+    // Registers into the model, then the derived configuration from the
+    // fold and slot rules, computed here for the unit's inputs.
+    function automatic int code_commit();
+        int code;
+        int passes;
+        ajk_dpi_reset(LANES, 1, 1);
+        void'(ajk_dpi_reg_write(AJK_REG_GEOMETRY, code_l | (code_m << 4) | (code_rows << 8) | (code_cols << 12),
+                                4'hF, 1));
+        void'(ajk_dpi_reg_write(AJK_REG_DECODE, 10, 4'hF, 1));
+        void'(ajk_dpi_reg_write(AJK_REG_TYPES, code_types, 4'hF, 1));
+        for (int r = 0; r < code_rows; r++) begin
+            void'(ajk_dpi_reg_write(AJK_REG_ROW_BASE + 4 * r, code_d[r], 4'hF, 1));
+            for (int k = 0; k < code_d[r]; k++) begin
+                void'(ajk_dpi_reg_write(AJK_REG_SLOT_BASE + 32 * r + 4 * k,
+                                        code_bcol[r][k] | (code_x[r][k] << 4) | (code_y[r][k] << 8), 4'hF, 1));
+            end
+        end
+        for (int t = 0; t < code_types; t++) begin
+            void'(ajk_dpi_reg_write(AJK_REG_TYPE_BASE + 8 * t,
+                                    type_row1[t] | (type_row2[t] << 2) | (type_slot[t][0] << 4) |
+                                    (type_slot[t][1] << 8) | (type_slot[t][2] << 12) | (type_slot[t][3] << 16),
+                                    4'hF, 1));
+            void'(ajk_dpi_reg_write(AJK_REG_TYPE_BASE + 8 * t + 4,
+                                    (type_w_rem[t] & 63) | ((type_w_pair[t] & 63) << 8), 4'hF, 1));
+        end
+        code = ajk_dpi_commit();
+        if (code != 0) return code;
+
+        passes = ajk_dpi_pass_count();
+        for (int p = 0; p < passes; p++) begin
+            if (ajk_dpi_pass_kind(p) == AJK_PASS_CLUSTER) type_pass[ajk_dpi_pass_index(p)] = p;
+        end
+
+        fold       = (code_l * code_m <= LANES) ? 1 : 2;
+        groups     = code_l / fold;
+        lane_count = groups * code_m;
+
+        cfg_lift_m     = 4'(code_m);
+        cfg_lane_count = 7'(lane_count);
+        cfg_fold2      = (fold == 2);
+        cfg_lane_j     = '0;
+        for (int lane = 0; lane < lane_count; lane++) cfg_lane_j[lane*4+:4] = 4'(lane % code_m);
+
+        cfg_type_row1           = '0;
+        cfg_type_row2           = '0;
+        cfg_type_slot1a         = '0;
+        cfg_type_slot1b         = '0;
+        cfg_type_slot2a         = '0;
+        cfg_type_slot2b         = '0;
+        cfg_type_w_rem          = '0;
+        cfg_type_w_pair         = '0;
+        cfg_type_xchg_word_off  = '0;
+        cfg_type_xchg_group_rot = '0;
+        cfg_type_xchg_lane_rot  = '0;
+        for (int t = 0; t < code_types; t++) begin
+            int r1 = type_row1[t];
+            int r2 = type_row2[t];
+            int k1 = type_slot[t][0];
+            int k2 = type_slot[t][2];
+            int dx = (code_x[r1][k1] - code_x[r2][k2] + code_l) % code_l;
+            int dy = (code_y[r1][k1] - code_y[r2][k2] + code_m) % code_m;
+            cfg_type_row1[t*2+:2]            = 2'(r1);
+            cfg_type_row2[t*2+:2]            = 2'(r2);
+            cfg_type_slot1a[t*3+:3]          = 3'(type_slot[t][0]);
+            cfg_type_slot1b[t*3+:3]          = 3'(type_slot[t][1]);
+            cfg_type_slot2a[t*3+:3]          = 3'(type_slot[t][2]);
+            cfg_type_slot2b[t*3+:3]          = 3'(type_slot[t][3]);
+            cfg_type_w_rem[t*6+:6]           = 6'(type_w_rem[t]);
+            cfg_type_w_pair[t*6+:6]          = 6'(type_w_pair[t]);
+            cfg_type_xchg_word_off[t]        = (dx % fold) != 0;
+            cfg_type_xchg_group_rot[t*7+:7]  = 7'((dx / fold) * code_m);
+            cfg_type_xchg_lane_rot[t*4+:4]   = 4'(dy);
+        end
+        return 0;
+    endfunction
+
+    // BEATS AND EXPECTED EMITS
+    class beat_c;
+        bit [35:0]         tag;
+        logic [POST_W-1:0] post;
+        logic [MSG_W-1:0]  old0;
+        logic [MSG_W-1:0]  old1;
+        logic [LANES-1:0]  syndrome;
+        int                idle_before;
+        bit                plain_filler;    // idle cycles carry plain beats
+    endclass
+
+    class expect_c;
+        logic [MSG_W-1:0] new0;
+        logic [MSG_W-1:0] new1;
+        logic [MSG_W-1:0] old0;
+        logic [MSG_W-1:0] old1;
+        bit   [1:0]       plane_en;
+        bit   [5:0]       weight0;
+        bit   [5:0]       weight1;
+        bit   [7:0]       entry;
+        bit   [2:0]       post_word;
+        bit   [6:0]       group_rot;
+        bit   [3:0]       lane_rot;
+        bit               pass_last;
+        string            where;
+    endclass
+
+    beat_c   drive_q[$];
+    expect_c expect_q[$];
+    expect_c sent_q[$];      // emit beats driven, waiting for their output
+
+    int case_errors;
+    int total_errors;
+    int latency = -1;
+
+    // DATA
+    // Value classes: near zero for the correction table, mid range, and past
+    // both saturation limits.
+    int post_nat[AJK_MAX_COLUMNS];
+    int old_nat[2][AJK_MAX_ROWS][8];
+
+    localparam int MODE_MIXED = 0;
+    localparam int MODE_SATURATE = 1;
+    localparam int MODE_FIRST = 2;
+    localparam int MODE_SMALL = 3;
+
+    function automatic int draw_post(int mode);
+        int pick = rnd_range(0, 9);
+        case (mode)
+            MODE_SATURATE: return (rnd() & 1) ? rnd_range(60000, 65535) : rnd_range(-65536, -60000);
+            MODE_SMALL:    return rnd_range(-24, 24);
+            default: begin
+                if (pick < 4) return rnd_range(-40, 40);
+                if (pick < 7) return rnd_range(-700, 700);
+                if (pick < 9) return rnd_range(-65536, 65535);
+                return rnd_range(-1, 1);
+            end
+        endcase
+    endfunction
+
+    function automatic int draw_old(int mode);
+        int pick = rnd_range(0, 9);
+        case (mode)
+            MODE_FIRST:    return 0;
+            MODE_SATURATE: return (rnd() & 1) ? 511 : -511;
+            MODE_SMALL:    return rnd_range(-16, 16);
+            default: begin
+                if (pick < 5) return rnd_range(-511, 511);
+                if (pick < 8) return rnd_range(-20, 20);
+                if (pick < 9) return (rnd() & 1) ? 511 : -511;
+                return 0;
+            end
+        endcase
+    endfunction
+
+    function automatic bit [16:0] junk_post();
+        return 17'(rnd());
+    endfunction
+
+    // One cluster type: model run, beats and expected emits.
+    task automatic queue_type(int t, int mode, bit last_type, int gap_extra);
+        int positions = code_l * code_m;
+        int r1 = type_row1[t];
+        int r2 = type_row2[t];
+        int sides = (r1 == r2) ? 1 : 2;
+        int pass = type_pass[t];
+        int status;
+
+        for (int role = 0; role < 2; role++) begin
+            for (int pos = 0; pos < positions; pos++) begin
+                for (int k = 0; k < 8; k++) begin
+                    old_nat[role][pos][k] = draw_old(mode);
+                    ajk_dpi_pass_set_old(role, pos, k, old_nat[role][pos][k]);
+                end
+            end
+        end
+        status = ajk_dpi_pass_run(pass);
+        if (status != 0) begin
+            $error("%s: model refused pass %0d", code_name, pass);
+            case_errors++;
+            return;
+        end
+
+        for (int phase = 0; phase < 2; phase++) begin
+            bit emit = (phase == 1);
+            int beat_index = 0;
+            for (int side = 0; side < sides; side++) begin
+                int row = side ? r2 : r1;
+                int d = code_d[row];
+                for (int w = 0; w < fold; w++) begin
+                    for (int step = 0; step < d; step++) begin
+                        int k = emit ? d - 1 - step : step;
+                        beat_c b = new();
+                        bit role1 = (side == 0);
+                        bit role2 = (r1 == r2) || (side == 1);
+                        bit last_beat = (side == sides - 1) && (w == fold - 1) && (step == d - 1);
+                        bit [7:0] entry = 8'((pass * fold + w) * 8 + k);
+                        bit [2:0] post_word = 3'(rnd());
+                        bit [6:0] group_rot = 7'(rnd());
+                        bit [3:0] lane_rot = 4'(rnd());
+                        bit pass_last = emit && last_beat && (last_type || (rnd() % 4 == 0));
+
+                        b.tag = '0;
+                        b.tag[AJK_TAG_KIND_LSB+:2] = emit ? AJK_KIND_EMIT : AJK_KIND_COLLECT;
+                        b.tag[AJK_TAG_SIDE] = 1'(side);
+                        b.tag[AJK_TAG_SLOT_LSB+:3] = 3'(k);
+                        b.tag[AJK_TAG_WORD] = 1'(w);
+                        b.tag[AJK_TAG_TYPE_LSB+:4] = 4'(t);
+                        b.tag[AJK_TAG_FIRST] = (step == 0);
+                        b.tag[AJK_TAG_LAST] = (step == d - 1);
+                        b.tag[AJK_TAG_PASS_LAST] = pass_last;
+                        b.tag[AJK_TAG_ENTRY_LSB+:8] = entry;
+                        b.tag[AJK_TAG_PWORD_LSB+:3] = post_word;
+                        b.tag[AJK_TAG_GROT_LSB+:7] = group_rot;
+                        b.tag[AJK_TAG_LROT_LSB+:4] = lane_rot;
+
+                        // Spacing: the first emit beat waits the emit gap plus a little.
+                        if (emit && beat_index == 0) b.idle_before = AJK_CLU_EMIT_GAP - 1 + gap_extra;
+                        else if (!emit && beat_index == 0) b.idle_before = rnd_range(0, 3);
+                        else b.idle_before = (rnd() % 8 == 0) ? 1 : 0;
+                        b.plain_filler = (rnd() % 2 == 0);
+
+                        for (int lane = 0; lane < LANES; lane++) begin
+                            if (lane < lane_count) begin
+                                int g = lane / code_m;
+                                int j = lane % code_m;
+                                int pos = (w + g * fold) * code_m + j;
+                                int column = ajk_dpi_edge_column(row, pos, k);
+                                b.post[lane*17+:17]  = 17'(post_nat[column]);
+                                b.old0[lane*10+:10]  = role1 ? 10'(old_nat[0][pos][k]) : 10'(rnd());
+                                b.old1[lane*10+:10]  = role2 ? 10'(old_nat[1][pos][k]) : 10'(rnd());
+                                b.syndrome[lane]     = 1'(ajk_dpi_get_syndrome((row * positions + pos) / 64) >>
+                                                          ((row * positions + pos) % 64));
+                            end else begin
+                                b.post[lane*17+:17]  = junk_post();
+                                b.old0[lane*10+:10]  = 10'(rnd());
+                                b.old1[lane*10+:10]  = 10'(rnd());
+                                b.syndrome[lane]     = 1'(rnd());
+                            end
+                        end
+                        drive_q.push_back(b);
+
+                        if (emit) begin
+                            expect_c e = new();
+                            bit pair = role1 && (k == type_slot[t][0] || k == type_slot[t][1]);
+                            e.where     = $sformatf("%s type %0d side %0d word %0d slot %0d", code_name, t, side, w,
+                                                    k);
+                            e.old0      = b.old0;
+                            e.old1      = b.old1;
+                            e.entry     = entry;
+                            e.post_word = post_word;
+                            e.group_rot = group_rot;
+                            e.lane_rot  = lane_rot;
+                            e.pass_last = pass_last;
+                            e.weight0   = 6'(pair ? type_w_pair[t] : type_w_rem[t]);
+                            e.weight1   = 6'(type_w_rem[t]);
+                            e.new0      = '0;
+                            e.new1      = '0;
+                            e.plane_en  = '0;
+                            for (int lane = 0; lane < lane_count; lane++) begin
+                                int g = lane / code_m;
+                                int j = lane % code_m;
+                                int pos = (w + g * fold) * code_m + j;
+                                bit edge0 = role1 && ajk_dpi_pass_edge(0, pos, k) != 0;
+                                bit edge1 = role2 && ajk_dpi_pass_edge(1, pos, k) != 0;
+                                if (lane == 0) e.plane_en = {edge1, edge0};
+                                else if (e.plane_en != {edge1, edge0}) begin
+                                    $error("%s: model edge flags differ across lanes", e.where);
+                                    case_errors++;
+                                end
+                                if (edge0) e.new0[lane*10+:10] = 10'(ajk_dpi_pass_new(0, pos, k));
+                                if (edge1) e.new1[lane*10+:10] = 10'(ajk_dpi_pass_new(1, pos, k));
+                            end
+                            expect_q.push_back(e);
+                        end
+                        beat_index++;
+                    end
+                end
+            end
+        end
+    endtask
+
+    task automatic load_trial_inputs(int mode);
+        int columns = code_cols * code_l * code_m;
+        int checks = code_rows * code_l * code_m;
+        ajk_dpi_pass_clear();
+        for (int c = 0; c < columns; c++) begin
+            post_nat[c] = draw_post(mode);
+            ajk_dpi_pass_set_post(c, post_nat[c]);
+        end
+        ajk_dpi_clear_syndrome();
+        for (int word = 0; word * 64 < checks; word++) begin
+            ajk_dpi_set_syndrome(word, {rnd(), rnd()});
+        end
+    endtask
+
+    // DRIVER
+    task automatic drive_idle(bit plain);
+        msg_beat_valid <= plain;
+        msg_beat_tag   <= plain ? 36'(AJK_KIND_PLAIN) | (36'(rnd()) << 2) : 36'(rnd());
+        msg_beat_post  <= {POST_W{1'bx}};
+        msg_beat_old0  <= {MSG_W{1'bx}};
+        msg_beat_old1  <= {MSG_W{1'bx}};
+        @(posedge clk);
+    endtask
+
+    task automatic drive_all();
+        while (drive_q.size() > 0) begin
+            beat_c b = drive_q.pop_front();
+            repeat (b.idle_before) drive_idle(b.plain_filler);
+            msg_beat_valid    <= 1'b1;
+            msg_beat_tag      <= b.tag;
+            msg_beat_post     <= b.post;
+            msg_beat_old0     <= b.old0;
+            msg_beat_old1     <= b.old1;
+            msg_beat_syndrome <= b.syndrome;
+            if (b.tag[AJK_TAG_KIND_LSB+:2] == AJK_KIND_EMIT) sent_q.push_back(expect_q.pop_front());
+            @(posedge clk);
+        end
+        msg_beat_valid <= 1'b0;
+        msg_beat_tag   <= '0;
+    endtask
+
+    task automatic wait_drained();
+        int waited = 0;
+        while ((sent_q.size() > 0 || !clu_idle) && waited < DRAIN_WAIT) begin
+            @(posedge clk);
+            waited++;
+        end
+        if (sent_q.size() > 0) begin
+            $error("%s: %0d emit beats never came out", code_name, sent_q.size());
+            case_errors++;
+            sent_q.delete();
+        end
+        if (!clu_idle) begin
+            $error("%s: unit not idle %0d cycles after the last beat", code_name, DRAIN_WAIT);
+            case_errors++;
+        end
+    endtask
+
+    // MONITOR
+    int mismatch_prints = 0;
+
+    function automatic void report(string what, expect_c e, int lane, int expected, int actual);
+        case_errors++;
+        if (mismatch_prints < 20) begin
+            $error("%s: %s lane %0d expected %0d actual %0d", e.where, what, lane, expected, actual);
+            mismatch_prints++;
+        end
+    endfunction
+
+    longint unsigned emit_in_cycles[$];
+
+    always @(posedge clk) begin
+        if (!rst_n) emit_in_cycles.delete();
+        else if (msg_beat_valid && msg_beat_tag[AJK_TAG_KIND_LSB+:2] == AJK_KIND_EMIT) emit_in_cycles.push_back(cycle);
+    end
+
+    always @(posedge clk) begin
+        if (rst_n && clu_em_valid) begin
+            if (sent_q.size() == 0) begin
+                $error("%s: emit beat with no emit read beat behind it", code_name);
+                case_errors++;
+            end else begin
+                automatic expect_c e = sent_q.pop_front();
+                automatic int this_latency = int'(cycle - emit_in_cycles.pop_front());
+                if (latency < 0) latency = this_latency;
+                else if (this_latency != latency) report("latency", e, 0, latency, this_latency);
+                if (clu_em_plane_en !== e.plane_en) report("plane enables", e, 0, e.plane_en, clu_em_plane_en);
+                if (e.plane_en[0] && clu_em_weight0 !== e.weight0) report("weight0", e, 0, e.weight0, clu_em_weight0);
+                if (e.plane_en[1] && clu_em_weight1 !== e.weight1) report("weight1", e, 0, e.weight1, clu_em_weight1);
+                if (clu_em_entry !== e.entry) report("entry", e, 0, e.entry, clu_em_entry);
+                if (clu_em_post_word !== e.post_word) report("post word", e, 0, e.post_word, clu_em_post_word);
+                if (clu_em_group_rot !== e.group_rot) report("group rotation", e, 0, e.group_rot, clu_em_group_rot);
+                if (clu_em_lane_rot !== e.lane_rot) report("lane rotation", e, 0, e.lane_rot, clu_em_lane_rot);
+                if (clu_em_pass_last !== e.pass_last) report("pass last", e, 0, e.pass_last, clu_em_pass_last);
+                for (int lane = 0; lane < LANES; lane++) begin
+                    if (clu_em_old0[lane*10+:10] !== e.old0[lane*10+:10])
+                        report("old0", e, lane, $signed(e.old0[lane*10+:10]), $signed(clu_em_old0[lane*10+:10]));
+                    if (clu_em_old1[lane*10+:10] !== e.old1[lane*10+:10])
+                        report("old1", e, lane, $signed(e.old1[lane*10+:10]), $signed(clu_em_old1[lane*10+:10]));
+                    if (lane < lane_count) begin
+                        if (e.plane_en[0] && clu_em_new0[lane*10+:10] !== e.new0[lane*10+:10])
+                            report("new0", e, lane, $signed(e.new0[lane*10+:10]), $signed(clu_em_new0[lane*10+:10]));
+                        if (e.plane_en[1] && clu_em_new1[lane*10+:10] !== e.new1[lane*10+:10])
+                            report("new1", e, lane, $signed(e.new1[lane*10+:10]), $signed(clu_em_new1[lane*10+:10]));
+                    end
+                end
+            end
+        end
+    end
+
+    // WATCHDOG
+    always @(posedge clk) begin
+        if (cycle > WATCHDOG) begin
+            $error("watchdog: %0d cycles", WATCHDOG);
+            $display("0 passed, 1 failed");
+            $finish;
+        end
+    end
+
+    // CASES
+    int cases_passed = 0;
+    int cases_failed = 0;
+
+    task automatic finish_case(string name);
+        total_errors += case_errors;
+        if (case_errors == 0) begin
+            cases_passed++;
+            $display("PASS %s", name);
+        end else begin
+            cases_failed++;
+            $display("FAIL %s (%0d mismatches)", name, case_errors);
+        end
+        case_errors = 0;
+        mismatch_prints = 0;
+    endtask
+
+    task automatic run_code(int modes[$]);
+        int code = code_commit();
+        if (code != 0) begin
+            $error("%s: the model rejected the configuration with code %0d", code_name, code);
+            case_errors++;
+            finish_case(code_name);
+            return;
+        end
+        foreach (modes[i]) begin
+            load_trial_inputs(modes[i]);
+            for (int t = 0; t < code_types; t++) begin
+                queue_type(t, modes[i], t == code_types - 1, rnd_range(0, 2));
+            end
+            drive_all();
+            wait_drained();
+        end
+        finish_case(code_name);
+    endtask
+
+    // The one-type acceptance shape: lift 12 x 6, one row of seven slots, a
+    // same-row type whose pair slots are also rem slots of the other role.
+    task automatic code_same_row_12x6();
+        code_begin("same_row_12x6", 12, 6, 1, 4);
+        code_slot(0, 0, 0, 0);
+        code_slot(0, 0, 1, 0);
+        code_slot(0, 1, 0, 0);
+        code_slot(0, 1, 1, 0);
+        code_slot(0, 2, 0, 0);
+        code_slot(0, 2, 0, 2);
+        code_slot(0, 3, 0, 0);
+        code_type(0, 0, 1, 3, 0, 2);
+    endtask
+
+    // A cross-row type with a single rem2 slot, followed at once by a same-row type.
+    task automatic code_cross_row_6x4();
+        code_begin("cross_row_6x4", 6, 4, 2, 4);
+        code_slot(0, 0, 1, 1);
+        code_slot(0, 1, 2, 0);
+        code_slot(0, 2, 0, 0);
+        code_slot(0, 3, 0, 3);
+        code_slot(0, 2, 1, 2);
+        code_slot(0, 3, 1, 1);
+        code_slot(1, 0, 0, 0);
+        code_slot(1, 1, 1, 3);
+        code_slot(1, 2, 3, 1);
+        code_type(0, 1, 0, 1, 0, 1);
+        code_type(0, 0, 4, 5, 2, 3);
+    endtask
+
+    // Two words a block. The offset x of the first type is odd, so word 1 wraps
+    // into word 0 with one more group.
+    task automatic code_fold2_carry();
+        code_begin("fold2_12x12_carry", 12, 12, 1, 2);
+        code_slot(0, 0, 0, 0);
+        code_slot(0, 0, 1, 0);
+        code_slot(0, 1, 0, 0);
+        code_slot(0, 1, 1, 0);
+        code_slot(0, 0, 3, 5);
+        code_slot(0, 1, 2, 7);
+        code_type(0, 0, 1, 3, 0, 2);
+    endtask
+
+    // Two words a block, offsets (3, 4) and (4, 9): group and lane rotations with and without the wrap.
+    task automatic code_fold2_groups();
+        code_begin("fold2_12x12_groups", 12, 12, 1, 2);
+        code_slot(0, 0, 3, 4);
+        code_slot(0, 0, 0, 0);
+        code_slot(0, 1, 5, 6);
+        code_slot(0, 1, 2, 2);
+        code_slot(0, 0, 7, 1);
+        code_slot(0, 1, 9, 3);
+        code_type(0, 0, 0, 2, 1, 3);
+        code_type(0, 0, 4, 5, 0, 2);
+    endtask
+
+    // Empty rem sets: type 0 has no rem1 slot, type 1 no rem2 slot.
+    task automatic code_empty_rem();
+        code_begin("empty_rem_4x3", 4, 3, 3, 3);
+        code_slot(0, 0, 0, 0);
+        code_slot(0, 1, 0, 0);
+        code_slot(1, 0, 1, 0);
+        code_slot(1, 1, 1, 0);
+        code_slot(1, 2, 0, 0);
+        code_slot(2, 0, 2, 0);
+        code_slot(2, 1, 2, 0);
+        code_type(0, 1, 0, 1, 0, 1);
+        code_type(1, 2, 0, 1, 0, 1);
+    endtask
+
+    // Lift 1 x 1: one lane, offset zero between two rows.
+    task automatic code_lift1();
+        code_begin("lift_1x1", 1, 1, 2, 3);
+        code_slot(0, 0, 0, 0);
+        code_slot(0, 1, 0, 0);
+        code_slot(1, 0, 0, 0);
+        code_slot(1, 1, 0, 0);
+        code_slot(1, 2, 0, 0);
+        code_type(0, 1, 0, 1, 0, 1);
+    endtask
+
+    // RESET IN THE MIDDLE OF A PASS
+    task automatic reset_mid_pass();
+        int cut;
+        code_same_row_12x6();
+        code_name = "reset_mid_pass";
+        if (code_commit() != 0) begin
+            $error("%s: configuration rejected", code_name);
+            case_errors++;
+        end else begin
+            load_trial_inputs(MODE_MIXED);
+            queue_type(0, MODE_MIXED, 1'b1, 0);
+            cut = rnd_range(3, drive_q.size() - 2);
+            while (drive_q.size() > cut) begin
+                beat_c dropped = drive_q.pop_back();
+                if (dropped.tag[AJK_TAG_KIND_LSB+:2] == AJK_KIND_EMIT) void'(expect_q.pop_back());
+            end
+            fork
+                drive_all();
+                begin
+                    repeat (rnd_range(2, 10)) @(posedge clk);
+                    rst_n <= 1'b0;
+                end
+            join
+            @(posedge clk);
+            if (clu_em_valid !== 1'b0 || clu_idle !== 1'b1) begin
+                $error("%s: outputs not quiet in reset", code_name);
+                case_errors++;
+            end
+            sent_q.delete();
+            rst_n <= 1'b1;
+            @(posedge clk);
+            load_trial_inputs(MODE_MIXED);
+            queue_type(0, MODE_MIXED, 1'b1, 0);
+            drive_all();
+            wait_drained();
+        end
+        finish_case(code_name);
+    endtask
+
+    initial begin
+        int seed;
+        string only;
+        static int modes_default[$] = '{MODE_MIXED, MODE_SATURATE, MODE_FIRST, MODE_SMALL, MODE_MIXED};
+        if ($value$plusargs("seed=%d", seed)) rnd_state = 32'(seed) * 32'h9E37_79B9 + 32'h7F4A_7C15;
+        if (rnd_state == 0) rnd_state = 1;
+        if (!$value$plusargs("case=%s", only)) only = "";
+
+        msg_beat_valid    = 1'b0;
+        msg_beat_tag      = '0;
+        msg_beat_post     = '0;
+        msg_beat_old0     = '0;
+        msg_beat_old1     = '0;
+        msg_beat_syndrome = '0;
+        total_errors      = 0;
+        case_errors       = 0;
+        code_same_row_12x6();
+        void'(code_commit());
+        repeat (3) @(posedge clk);
+        rst_n <= 1'b1;
+        @(posedge clk);
+
+        if (only == "" || only == "same_row_12x6") begin
+            code_same_row_12x6();
+            run_code(modes_default);
+        end
+        if (only == "" || only == "cross_row_6x4") begin
+            code_cross_row_6x4();
+            run_code(modes_default);
+        end
+        if (only == "" || only == "fold2_12x12_carry") begin
+            code_fold2_carry();
+            run_code(modes_default);
+        end
+        if (only == "" || only == "fold2_12x12_groups") begin
+            code_fold2_groups();
+            run_code(modes_default);
+        end
+        if (only == "" || only == "empty_rem_4x3") begin
+            code_empty_rem();
+            run_code(modes_default);
+        end
+        if (only == "" || only == "lift_1x1") begin
+            code_lift1();
+            run_code(modes_default);
+        end
+        if (only == "" || only == "reset_mid_pass") begin
+            reset_mid_pass();
+        end
+
+        $display("emit latency %0d cycles, emit gap %0d cycles", latency, AJK_CLU_EMIT_GAP);
+        $display("%0d passed, %0d failed", cases_passed, cases_failed);
+        if (cases_failed != 0) $error("cluster unit test failed");
+        $finish;
+    end
+
+endmodule
