@@ -1,0 +1,293 @@
+// Syndrome engine: recomputes H times the sign snapshot and counts the residual weight.
+
+module ajk_out_check #(
+    parameter integer LANES = 121
+) (
+    input  wire                 clk,
+    input  wire                 rst_n,
+
+    // CONFIGURATION
+    input  wire [3:0]           cfg_lift_m,
+    input  wire                 cfg_fold2,
+    input  wire [6:0]           cfg_lane_count,
+    input  wire [LANES*4-1:0]   cfg_lane_j,
+    input  wire [2:0]           cfg_block_rows,
+    input  wire [4*4-1:0]       cfg_row_weight,
+    input  wire [32*3-1:0]      cfg_slot_bcol,
+    input  wire [31:0]          cfg_slot_word_off,
+    input  wire [32*7-1:0]      cfg_slot_group_rot,
+    input  wire [32*4-1:0]      cfg_slot_lane_rot,
+
+    // ESTIMATE AND SYNDROME
+    input  wire [8*LANES-1:0]   vnu_snap,
+    input  wire [4*LANES-1:0]   seq_syndrome,
+    input  wire                 seq_chk_start,
+
+    // RESULT
+    output reg                  out_chk_done,
+    output reg  [8:0]           out_chk_resid,
+    output wire                 out_chk_busy,
+    output reg  [8*LANES-1:0]   out_snap_last,
+    output reg  [8:0]           out_resid_last
+);
+
+`include "ajk_defs.vh"
+
+    localparam integer SLOTS       = AJK_MAX_SLOTS;
+    localparam integer WORD_W      = AJK_PWORD_W;
+    localparam integer BCOL_W      = AJK_BCOL_W;
+    localparam integer GROT_W      = AJK_GROT_W;
+    localparam integer LROT_W      = AJK_ROT_W;
+    localparam integer LIFT_W      = AJK_LIFT_W;
+    localparam integer RESID_W     = AJK_RESID_W;
+    localparam integer BEAT_W      = AJK_CWORD_W;
+    localparam integer CHUNK       = 16;
+    localparam integer CHUNKS      = (LANES + CHUNK - 1) / CHUNK;
+    localparam integer CHUNK_CNT_W = 5;
+    localparam integer WEIGHT_W    = 8;  // weight of one word, at most LANES
+
+    // BEAT ISSUE
+    // Beat k checks check word k. The first beat is in the shift stage in the
+    // cycle of seq_chk_start, the others follow back to back.
+    reg                  out_issue_sh;  // a beat after the first is in the shift stage
+    reg  [BEAT_W-1:0]    out_beat_sh;
+    wire [2:0]           beat_count = cfg_fold2 ? {cfg_block_rows[1:0], 1'b0} : cfg_block_rows;
+    wire [2:0]           beat_final = beat_count - 3'd1;
+    wire                 beat_valid_sh = seq_chk_start || out_issue_sh;
+    wire [BEAT_W-1:0]    beat_index_sh = seq_chk_start ? {BEAT_W{1'b0}} : out_beat_sh;
+    wire                 beat_last_sh = ({1'b0, beat_index_sh} == beat_final);
+    wire [BEAT_W-1:0]    beat_next = (beat_valid_sh && !beat_last_sh) ? beat_index_sh + 1'b1 :
+                                                                        {BEAT_W{1'b0}};
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            out_issue_sh <= 1'b0;
+            out_beat_sh  <= {BEAT_W{1'b0}};
+        end else begin
+            out_issue_sh <= beat_valid_sh && !beat_last_sh;
+            out_beat_sh  <= beat_next;
+        end
+    end
+
+    // SHIFT CONTROLS
+    // Computed for the next beat and registered, so they are ready in the
+    // cycle of seq_chk_start. Between checks they hold the first beat's.
+    wire [AJK_ROW_W-1:0] next_row = cfg_fold2 ? {1'b0, beat_next[1]} : beat_next;
+    wire                 next_half = cfg_fold2 && beat_next[0];
+    wire [LIFT_W-1:0]    next_weight = cfg_row_weight[next_row*LIFT_W+:LIFT_W];
+
+    reg  [SLOTS-1:0]        ctl_enable;
+    reg  [SLOTS*WORD_W-1:0] ctl_word;
+    reg  [SLOTS*GROT_W-1:0] ctl_group;
+    reg  [SLOTS*LROT_W-1:0] ctl_lane;
+    reg  [BCOL_W-1:0]       slot_bcol;
+    reg                     slot_wrap;
+    reg  [GROT_W:0]         group_sum;
+    integer                 ctl_slot;
+    integer                 ctl_index;
+
+    always @(*) begin
+        for (ctl_slot = 0; ctl_slot < SLOTS; ctl_slot = ctl_slot + 1) begin
+            ctl_index = next_row * SLOTS + ctl_slot;
+            slot_bcol = cfg_slot_bcol[ctl_index*BCOL_W+:BCOL_W];
+            slot_wrap = next_half && cfg_slot_word_off[ctl_index];
+
+            // column word past the fold: one group further
+            group_sum = {1'b0, cfg_slot_group_rot[ctl_index*GROT_W+:GROT_W]};
+            if (slot_wrap) begin
+                group_sum = group_sum + {4'd0, cfg_lift_m};
+            end
+            if (group_sum >= {1'b0, cfg_lane_count}) begin
+                group_sum = group_sum - {1'b0, cfg_lane_count};
+            end
+
+            ctl_enable[ctl_slot] = (ctl_slot < next_weight);
+            ctl_word[ctl_slot*WORD_W+:WORD_W] = cfg_fold2 ?
+                {slot_bcol[BCOL_W-2:0], next_half ^ cfg_slot_word_off[ctl_index]} : slot_bcol;
+            ctl_group[ctl_slot*GROT_W+:GROT_W] = group_sum[GROT_W-1:0];
+            ctl_lane[ctl_slot*LROT_W+:LROT_W] = cfg_slot_lane_rot[ctl_index*LROT_W+:LROT_W];
+        end
+    end
+
+    reg [SLOTS-1:0]        out_enable_sh;
+    reg [SLOTS*WORD_W-1:0] out_word_sh;
+    reg [SLOTS*GROT_W-1:0] out_group_sh;
+    reg [SLOTS*LROT_W-1:0] out_lane_sh;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            out_enable_sh <= {SLOTS{1'b0}};
+            out_word_sh   <= {(SLOTS * WORD_W) {1'b0}};
+            out_group_sh  <= {(SLOTS * GROT_W) {1'b0}};
+            out_lane_sh   <= {(SLOTS * LROT_W) {1'b0}};
+        end else begin
+            out_enable_sh <= ctl_enable;
+            out_word_sh   <= ctl_word;
+            out_group_sh  <= ctl_group;
+            out_lane_sh   <= ctl_lane;
+        end
+    end
+
+    // SNAPSHOT UNDER CHECK
+    reg  [8*LANES-1:0] out_snap_chk;
+    wire [8*LANES-1:0] snap_sh = seq_chk_start ? vnu_snap : out_snap_chk;
+
+    always @(posedge clk) begin
+        if (seq_chk_start) begin
+            out_snap_chk <= vnu_snap;
+        end
+    end
+
+    // SHIFT STAGE
+    wire [LANES-1:0] lane_used;
+    wire [LANES-1:0] shifted_sh[0:SLOTS-1];
+    wire [LANES-1:0] syndrome_sh = seq_syndrome[beat_index_sh*LANES+:LANES];
+    reg  [LANES-1:0] parity_sh;
+    integer          parity_slot;
+
+    genvar lane;
+    genvar shifter;
+    generate
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_used
+            assign lane_used[lane] = (lane < cfg_lane_count);
+        end
+
+        for (shifter = 0; shifter < SLOTS; shifter = shifter + 1) begin : g_shifter
+            wire [WORD_W-1:0] word = out_word_sh[shifter*WORD_W+:WORD_W];
+            wire [LANES-1:0]  shift_out;
+
+            ajk_shift #(
+                .LANES  (LANES),
+                .WIDTH  (1),
+                .INVERSE(0)
+            ) u_shift (
+                .shift_in      (snap_sh[word*LANES+:LANES]),
+                .shift_group   (out_group_sh[shifter*GROT_W+:GROT_W]),
+                .shift_lane    (out_lane_sh[shifter*LROT_W+:LROT_W]),
+                .cfg_lift_m    (cfg_lift_m),
+                .cfg_lane_count(cfg_lane_count),
+                .cfg_lane_j    (cfg_lane_j),
+                .shift_out     (shift_out)
+            );
+
+            assign shifted_sh[shifter] = out_enable_sh[shifter] ? shift_out : {LANES{1'b0}};
+        end
+    endgenerate
+
+    always @(*) begin
+        parity_sh = syndrome_sh & lane_used;
+        for (parity_slot = 0; parity_slot < SLOTS; parity_slot = parity_slot + 1) begin
+            parity_sh = parity_sh ^ shifted_sh[parity_slot];
+        end
+    end
+
+    reg             out_valid_pc;
+    reg             out_first_pc;
+    reg             out_last_pc;
+    reg [LANES-1:0] out_parity_pc;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            out_valid_pc <= 1'b0;
+            out_first_pc <= 1'b0;
+            out_last_pc  <= 1'b0;
+        end else begin
+            out_valid_pc <= beat_valid_sh;
+            out_first_pc <= seq_chk_start;
+            out_last_pc  <= beat_valid_sh && beat_last_sh;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (beat_valid_sh) begin
+            out_parity_pc <= parity_sh;
+        end
+    end
+
+    // POPCOUNT STAGE
+    wire [CHUNKS*CHUNK-1:0]       parity_padded = {{(CHUNKS * CHUNK - LANES) {1'b0}}, out_parity_pc};
+    reg  [CHUNKS*CHUNK_CNT_W-1:0] chunk_count;
+    reg  [CHUNK_CNT_W-1:0]        chunk_sum;
+    integer                       count_chunk;
+    integer                       count_bit;
+
+    always @(*) begin
+        for (count_chunk = 0; count_chunk < CHUNKS; count_chunk = count_chunk + 1) begin
+            chunk_sum = {CHUNK_CNT_W{1'b0}};
+            for (count_bit = 0; count_bit < CHUNK; count_bit = count_bit + 1) begin
+                chunk_sum = chunk_sum +
+                    {{(CHUNK_CNT_W - 1) {1'b0}}, parity_padded[count_chunk*CHUNK+count_bit]};
+            end
+            chunk_count[count_chunk*CHUNK_CNT_W+:CHUNK_CNT_W] = chunk_sum;
+        end
+    end
+
+    reg                          out_valid_ac;
+    reg                          out_first_ac;
+    reg                          out_last_ac;
+    reg [CHUNKS*CHUNK_CNT_W-1:0] out_count_ac;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            out_valid_ac <= 1'b0;
+            out_first_ac <= 1'b0;
+            out_last_ac  <= 1'b0;
+        end else begin
+            out_valid_ac <= out_valid_pc;
+            out_first_ac <= out_first_pc;
+            out_last_ac  <= out_last_pc;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (out_valid_pc) begin
+            out_count_ac <= chunk_count;
+        end
+    end
+
+    // ACCUMULATE STAGE
+    reg  [WEIGHT_W-1:0] word_weight;
+    reg  [RESID_W-1:0]  out_resid_acc;
+    integer             sum_chunk;
+    wire [RESID_W-1:0]  resid_sum = (out_first_ac ? {RESID_W{1'b0}} : out_resid_acc) +
+                                    {{(RESID_W - WEIGHT_W) {1'b0}}, word_weight};
+
+    always @(*) begin
+        word_weight = {WEIGHT_W{1'b0}};
+        for (sum_chunk = 0; sum_chunk < CHUNKS; sum_chunk = sum_chunk + 1) begin
+            word_weight = word_weight +
+                {{(WEIGHT_W - CHUNK_CNT_W) {1'b0}}, out_count_ac[sum_chunk*CHUNK_CNT_W+:CHUNK_CNT_W]};
+        end
+    end
+
+    always @(posedge clk) begin
+        if (out_valid_ac) begin
+            out_resid_acc <= resid_sum;
+        end
+    end
+
+    // CHECK RESULT AND LAST CHECKED ESTIMATE
+    wire check_end = out_valid_ac && out_last_ac;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            out_chk_done  <= 1'b0;
+            out_chk_resid <= {RESID_W{1'b0}};
+        end else begin
+            out_chk_done <= check_end;
+            if (check_end) begin
+                out_chk_resid <= resid_sum;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (check_end) begin
+            out_snap_last  <= out_snap_chk;
+            out_resid_last <= resid_sum;
+        end
+    end
+
+    assign out_chk_busy = out_issue_sh || out_valid_pc || out_valid_ac;
+
+endmodule
