@@ -1,0 +1,78 @@
+# Top-level tests: every row of the test list on its seed, on every build the row names.
+
+DV_TB_F         := dv/tb/ajk_tb.f
+DV_TEST_LIST    := dv/tests/tests.list
+DV_TEST_DIR     := $(BUILD)/test
+DV_TEST_TIMEOUT ?= 420
+DV_CHECKERS     := $(wildcard rtl/checkers/*.sv)
+DV_MODEL_C      := dv/model/ajk_model.c dv/model/ajk_model_float.c dv/model/ajk_case.c \
+                   dv/model/ajk_dpi.c
+DV_BUILDS       := default no_cluster no_soft
+DV_PARAMS_default    :=
+DV_PARAMS_no_cluster := $(call SIM_PARAM,CLUSTER_ENABLE=0)
+DV_PARAMS_no_soft    := $(call SIM_PARAM,SOFT_OUTPUT_ENABLE=0)
+
+DV_COMMA := ,
+dv_word       = $(word $(2),$(subst /, ,$(1)))
+dv_row_builds = $(if $(filter all,$(1)),$(DV_BUILDS),$(subst $(DV_COMMA), ,$(1)))
+
+# Rows as test/seed-name/seed/builds/known, one run per build: BUILD/TEST.SEEDNAME
+DV_ROWS := $(shell awk 'NF >= 5 && $$1 ~ /^[a-z]/ { print $$1 "/" $$2 "/" $$3 "/" $$4 "/" $$5 }' \
+             $(DV_TEST_LIST))
+DV_RUNS := $(foreach r,$(DV_ROWS),$(foreach b,$(call dv_row_builds,$(call dv_word,$(r),4)),\
+             $(b)/$(call dv_word,$(r),1).$(call dv_word,$(r),2)))
+$(foreach r,$(DV_ROWS),$(eval DV_SEED_$(call dv_word,$(r),1).$(call dv_word,$(r),2) := \
+  $(call dv_word,$(r),3)))
+$(foreach r,$(DV_ROWS),$(eval DV_KNOWN_$(call dv_word,$(r),1).$(call dv_word,$(r),2) := \
+  $(call dv_word,$(r),5)))
+
+dv_build = $(patsubst %/,%,$(dir $(1)))
+dv_test  = $(basename $(notdir $(1)))
+dv_seed  = $(DV_SEED_$(notdir $(1)))
+
+# One simulation. The status file holds pass or fail; a run passes only when the simulator
+# exits 0 and the log carries the test's own pass line.
+dv_sim = $(SIM) -f $(RTL_F) $(DV_CHECKERS) -f $(DV_TB_F) $(DV_MODEL_C) -Idv/model --top tb \
+  --seed $(2) $(call SIM_RANDOM_STATE,$(2),$(TOP)) $(DV_PARAMS_$(3)) +TEST=$(1)
+
+$(DV_TEST_DIR)/%.status:
+	@mkdir -p $(@D)
+	@timeout $(DV_TEST_TIMEOUT) $(call dv_sim,$(call dv_test,$*),$(call dv_seed,$*),$(call dv_build,$*)) \
+	  > $(DV_TEST_DIR)/$*.log 2>&1; \
+	status=$$?; \
+	if [ $$status -eq 124 ]; then echo "wall-clock limit of $(DV_TEST_TIMEOUT) s" >> $(DV_TEST_DIR)/$*.log; fi; \
+	if [ $$status -eq 0 ] && grep -q "^TEST PASSED $(call dv_test,$*)$$" $(DV_TEST_DIR)/$*.log; \
+	then echo pass > $@; else echo fail > $@; fi; \
+	echo "$* $$(cat $@)"
+
+.PHONY: dv-test dv-run
+
+test: dv-test
+
+dv-test:
+	@rm -rf $(DV_TEST_DIR)
+	@mkdir -p $(DV_TEST_DIR)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) \
+	  $(addprefix $(DV_TEST_DIR)/,$(addsuffix .status,$(DV_RUNS))) || true
+	@passed=0; failed=0; known=0; \
+	for run in $(foreach r,$(DV_RUNS),$(r):$(DV_KNOWN_$(notdir $(r)))); do \
+	  name=$${run%%:*}; flag=$${run##*:}; \
+	  status=$$(cat $(DV_TEST_DIR)/$$name.status 2>/dev/null || echo fail); \
+	  key=$${name#*/}; test=$${key%%.*}; seedname=$${key#*.}; \
+	  if [ "$$status" = pass ]; then passed=$$((passed + 1)); \
+	    if [ "$$flag" = known ]; then echo "known issue passes: $$name"; fi; \
+	  elif [ "$$flag" = known ]; then known=$$((known + 1)); \
+	    reason=$$(awk -v t=$$test -v s=$$seedname '$$1 == t && $$2 == s { $$1 = $$2 = $$3 = $$4 = $$5 = ""; sub(/^ +/, ""); print }' $(DV_TEST_LIST)); \
+	    echo "KNOWN ISSUE $$name: $$reason ($(DV_TEST_DIR)/$$name.log)"; \
+	  else failed=$$((failed + 1)); echo "FAILED $$name ($(DV_TEST_DIR)/$$name.log)"; fi; \
+	done; \
+	echo "$$known known issues failed"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# One test by hand: make dv-run TEST=reg_access SEED=1 DV_BUILD=default
+DV_BUILD ?= default
+SEED     ?= 1
+dv-run:
+	@mkdir -p $(DV_TEST_DIR)
+	set -o pipefail; $(call dv_sim,$(TEST),$(SEED),$(DV_BUILD)) 2>&1 | tee $(DV_TEST_DIR)/$(TEST).log

@@ -1,0 +1,174 @@
+// Classes of the top-level testbench.
+
+package ajk_tb_pkg;
+`include "ajk_defs.vh"
+`include "ajk_dpi.svh"
+
+  localparam integer AJK_TB_LANES = 121;
+  localparam integer AJK_TB_COMMIT_CYCLES = 2_010;  // commit limit and the write handshake
+  localparam integer AJK_TB_LATENCY_TARGET = 575;
+  localparam integer AJK_TB_JOB_INTERVAL = 600;
+  localparam bit [1:0] AJK_RESP_LOST = 2'd3;  // access cut short by reset
+
+`include "ajk_code.svh"
+`include "ajk_codes.svh"
+`include "ajk_job.svh"
+`include "ajk_model.svh"
+`include "ajk_axil_bfm.svh"
+`include "ajk_scoreboard.svh"
+`include "ajk_stream_bfm.svh"
+`include "ajk_env.svh"
+`include "ajk_test_base.svh"
+`include "ajk_tests_regs.svh"
+`include "ajk_tests_decode.svh"
+`include "ajk_tests_control.svh"
+
+  function automatic ajk_test ajk_make_test(string name, ajk_env env);
+    ajk_code code;
+    ajk_test_reg_access reg_access;
+    ajk_test_commit_rules commit_rules;
+    ajk_test_decode_gross decode_gross;
+    ajk_test_decode_random_codes decode_random_codes;
+    ajk_test_zero_syndrome zero_syndrome;
+    ajk_test_rank_deficient rank_deficient;
+    ajk_test_saturating_priors saturating_priors;
+    ajk_test_lift_one lift_one;
+    ajk_test_lift_max lift_max;
+    ajk_test_output_backpressure output_backpressure;
+    ajk_test_packet_errors packet_errors;
+    ajk_test_latency latency;
+    ajk_test_throughput throughput;
+    ajk_test_cluster cluster;
+    ajk_test_abort abort;
+    ajk_test_enable_mid_packet enable_mid_packet;
+    ajk_test_reconfig_soft_waiting reconfig_soft_waiting;
+    ajk_test_reset_traffic reset_traffic;
+    case (name)
+      "reg_access": begin
+        reg_access = new(env);
+        return reg_access;
+      end
+      "commit_rules": begin
+        commit_rules = new(env);
+        return commit_rules;
+      end
+      "decode_gross": begin
+        decode_gross = new(env);
+        return decode_gross;
+      end
+      "decode_random_codes": begin
+        decode_random_codes = new(env);
+        return decode_random_codes;
+      end
+      "zero_syndrome": begin
+        zero_syndrome = new(env);
+        return zero_syndrome;
+      end
+      "rank_deficient": begin
+        rank_deficient = new(env);
+        return rank_deficient;
+      end
+      "saturating_priors": begin
+        saturating_priors = new(env);
+        return saturating_priors;
+      end
+      "lift_one": begin
+        lift_one = new(env);
+        return lift_one;
+      end
+      "lift_max": begin
+        lift_max = new(env);
+        return lift_max;
+      end
+      "output_backpressure": begin
+        output_backpressure = new(env);
+        return output_backpressure;
+      end
+      "packet_errors": begin
+        packet_errors = new(env);
+        return packet_errors;
+      end
+      "latency": begin
+        latency = new(env);
+        return latency;
+      end
+      "throughput": begin
+        throughput = new(env);
+        return throughput;
+      end
+      "cluster_one_type": begin
+        cluster = new(name, env, ajk_codes::cluster_one());
+        return cluster;
+      end
+      "cluster_overlapping": begin
+        cluster = new(name, env, ajk_codes::overlapping());
+        return cluster;
+      end
+      "cluster_twelve_types": begin
+        cluster = new(name, env, ajk_codes::twelve_type(), 8);
+        return cluster;
+      end
+      "cluster_cross_row": begin
+        cluster = new(name, env, ajk_codes::cross_row());
+        return cluster;
+      end
+      "cluster_self_mirror": begin
+        cluster = new(name, env, ajk_codes::self_mirror());
+        return cluster;
+      end
+      "cluster_sixteen_saturating": begin
+        code = ajk_codes::sixteen_type();
+        code.name = "sixteen_type_saturating";
+        code.set_priors(511);
+        code.prior[3] = -512;
+        code.prior[6] = 400;
+        cluster = new(name, env, code, 6, 20_000, 80_000);
+        return cluster;
+      end
+      "layered_cross_row": begin
+        code = ajk_codes::cross_row();
+        code.name = "cross_row_layered";
+        code.layered = 1;
+        cluster = new(name, env, code);
+        return cluster;
+      end
+      "layered_lift_max": begin
+        code = ajk_codes::lift_max(20, 1);
+        code.name = "lift_max_cluster_layered";
+        code.layered = 1;
+        cluster = new(name, env, code, 8);
+        return cluster;
+      end
+      "layered_plain_9x9": begin
+        code = ajk_codes::plain_9x9();
+        code.name = "plain_9x9_layered";
+        code.layered = 1;
+        cluster = new(name, env, code);
+        return cluster;
+      end
+      "abort_before_first", "abort_mid_iteration", "abort_in_check", "abort_layered",
+          "abort_result_waiting", "abort_next_buffered", "abort_wrong_tag",
+          "abort_after_final": begin
+        abort = new(name, env, name.substr(6, name.len() - 1));
+        return abort;
+      end
+      "enable_mid_packet": begin
+        enable_mid_packet = new(env);
+        return enable_mid_packet;
+      end
+      "reconfig_soft_waiting": begin
+        reconfig_soft_waiting = new(env);
+        return reconfig_soft_waiting;
+      end
+      "reset_traffic": begin
+        reset_traffic = new(name, env, 0);
+        return reset_traffic;
+      end
+      "stress": begin
+        reset_traffic = new(name, env, 1);
+        return reset_traffic;
+      end
+      default: return null;
+    endcase
+  endfunction
+endpackage

@@ -1,0 +1,310 @@
+// Abort, enable, reconfiguration and reset under traffic.
+
+class ajk_test_abort extends ajk_test;
+  string mode;
+  ajk_code code;
+
+  function new(string name, ajk_env env, string mode);
+    super.new(name, env);
+    this.mode = mode;
+  endfunction
+
+  // Sends a job and writes the abort a given number of cycles after its last beat is presented
+  // (negative: before). Returns the job.
+  task abort_at_offset(ajk_job job, int offset, bit [7:0] abort_tag);
+    env.axil.max_delay = 0;
+    env.synd.gap_pct = 0;
+    job.abort_ok = (abort_tag == job.tag);
+    fork
+      env.send(job);
+      begin
+        env.wait_cycles(job.data.size() + offset);
+        env.abort(abort_tag);
+      end
+    join
+  endtask
+
+  virtual task body();
+    ajk_job job;
+    ajk_job next;
+    ajk_job list[$];
+    int hits;
+    env.set_backpressure(100);
+    case (mode)
+      "before_first": begin
+        code = ajk_codes::gross(20);
+        env.program_ok(code);
+        hits = 0;
+        for (int offset = -3; offset <= 10; offset++) begin
+          job = job_with_iterations(code, 20, 40_000, 1);
+          abort_at_offset(job, offset, job.tag);
+          env.wait_drained();
+          $display("abort %0d cycles after the last beat: aborted %0d at iteration %0d", offset,
+                   job.status_aborted(), job.status_iterations());
+          if (job.status_aborted() && job.status_iterations() == 0) hits++;
+        end
+        if (hits == 0) fail("no abort ended a job at the prior check");
+      end
+      "mid_iteration", "layered": begin
+        code = (mode == "layered") ? ajk_codes::cross_row(40) : ajk_codes::gross(40);
+        if (mode == "layered") begin
+          code.name = "cross_row_layered";
+          code.layered = 1;
+        end
+        env.program_ok(code);
+        for (int n = 0; n < 10; n++) begin
+          int offset = $urandom_range(400, 40);
+          job = job_with_iterations(code, 40, 40_000, 1);
+          job.expect_aborted = 1;
+          abort_at_offset(job, offset, job.tag);
+          env.wait_drained();
+          $display("abort %0d cycles after the last beat: iteration %0d", offset,
+                   job.status_iterations());
+        end
+      end
+      "in_check": begin
+        code = ajk_codes::gross(40);
+        env.program_ok(code);
+        for (int offset = 100; offset < 160; offset++) begin
+          job = job_with_iterations(code, 40, 40_000, 1);
+          job.expect_aborted = 1;
+          abort_at_offset(job, offset, job.tag);
+          env.wait_drained();
+        end
+      end
+      "result_waiting": begin
+        code = ajk_codes::gross(40);
+        env.program_ok(code);
+        for (int n = 0; n < 4; n++) begin
+          job = env.random_job(code, 5_000);
+          next = job_with_iterations(code, 40, 40_000, 1);
+          next.expect_aborted = 1;
+          env.res_mon.hold = 1;
+          env.soft_mon.hold = (n % 2 == 0);
+          env.send(job);
+          env.wait_cycles(300);
+          abort_at_offset(next, $urandom_range(200, 30), next.tag);
+          env.wait_cycles(400);
+          env.res_mon.hold  = 0;
+          env.soft_mon.hold = 0;
+          env.wait_drained();
+        end
+      end
+      "next_buffered": begin
+        code = ajk_codes::gross(40);
+        env.program_ok(code);
+        for (int n = 0; n < 4; n++) begin
+          job = job_with_iterations(code, 40, 40_000, 1);
+          next = job_with_iterations(code, 40, 40_000, 1);
+          job.abort_ok = 1;
+          job.expect_aborted = 1;
+          env.send(job);
+          env.send(next);
+          // The tag of the buffered job is not in the core, so this abort must be ignored.
+          env.abort(next.tag);
+          env.wait_cycles($urandom_range(200, 20));
+          env.abort(job.tag);
+          env.wait_drained();
+        end
+      end
+      "wrong_tag": begin
+        code = ajk_codes::gross(30);
+        env.program_ok(code);
+        for (int n = 0; n < 6; n++) list.push_back(job_with_iterations(code, 10, 30_000));
+        fork
+          env.send_all(list);
+          for (int n = 0; n < 40; n++) begin
+            bit [7:0] tag = new_unused_tag(list);
+            env.wait_cycles($urandom_range(150, 10));
+            env.abort(tag);
+          end
+        join
+        env.wait_drained();
+      end
+      "after_final": begin
+        code = ajk_codes::gross(6);
+        env.program_ok(code);
+        for (int n = 0; n < 3; n++) begin
+          job  = env.random_job(code, 5_000);
+          next = job_with_iterations(code, 6, 40_000, 1);
+          env.res_mon.hold  = 1;
+          env.soft_mon.hold = 1;
+          env.send(job);
+          env.send(next);
+          // next has finished its last check and waits for the output buffers.
+          env.wait_cycles(1_500);
+          env.abort(next.tag);
+          env.wait_cycles(50);
+          env.res_mon.hold  = 0;
+          env.soft_mon.hold = 0;
+          env.wait_drained();
+          if (next.status_aborted()) fail("an abort after the final check was taken");
+        end
+      end
+      default: fail($sformatf("unknown abort mode %s", mode));
+    endcase
+  endtask
+
+  function bit [7:0] new_unused_tag(ajk_job list[$]);
+    bit [7:0] tag;
+    bit used;
+    do begin
+      tag  = 8'($urandom);
+      used = 0;
+      foreach (list[n]) if (list[n].tag == tag) used = 1;
+    end while (used);
+    return tag;
+  endfunction
+endclass
+
+class ajk_test_enable_mid_packet extends ajk_test;
+  function new(ajk_env env);
+    super.new("enable_mid_packet", env);
+  endfunction
+
+  virtual task body();
+    ajk_code first = ajk_codes::gross();
+    ajk_code second = ajk_codes::lift_one();
+    ajk_job held;
+    ajk_job waiting;
+    ajk_job list[$];
+    env.program_ok(first);
+    for (int round = 0; round < 2; round++) begin
+      held = env.random_job(first, 20_000);
+      fork
+        begin
+          bit taken;
+          env.synd.send(held, taken, 0);
+        end
+      join_none
+      while (held.first_beat_cycle == 0) env.wait_cycles(1);
+      env.set_enable(0);
+      env.expect_write(AJK_REG_GEOMETRY, 32'h0000_1111, 2, "with a packet partly received");
+      env.wait_cycles($urandom_range(50, 1));
+      env.synd.release_hold = 1;
+      env.wait_drained();
+
+      // A packet offered while ENABLE is 0 waits for the commit.
+      env.program_ok(second);
+      env.set_enable(0);
+      waiting = env.random_job(second, 100_000);
+      fork
+        env.send(waiting);
+      join_none
+      env.wait_cycles(100);
+      if (env.sb.pending() != 0) fail("a packet was accepted while ENABLE was 0");
+      env.expect_write(AJK_REG_CTRL, 32'h1, 0, "to enable again");
+      env.enabled = 1;
+      env.wait_drained();
+      list.delete();
+      for (int n = 0; n < 4; n++) list.push_back(env.random_job(second, 100_000));
+      env.run_jobs(list);
+      env.program_ok(first);
+    end
+  endtask
+endclass
+
+class ajk_test_reconfig_soft_waiting extends ajk_test;
+  function new(ajk_env env);
+    super.new("reconfig_soft_waiting", env);
+  endfunction
+
+  virtual task body();
+    ajk_code first = ajk_codes::gross();
+    ajk_code second = ajk_codes::lift_max();
+    ajk_job job;
+    ajk_job list[$];
+    for (int round = 0; round < 2; round++) begin
+      env.program_ok(round == 0 ? first : second);
+      job = env.random_job(round == 0 ? first : second, 20_000);
+      env.soft_mon.hold = env.soft_built;
+      env.res_mon.hold  = !env.soft_built;
+      env.send(job);
+      wait_idle();
+      env.wait_cycles(100);
+      env.program_ok(round == 0 ? second : first);
+      list.delete();
+      for (int n = 0; n < 3; n++) list.push_back(env.random_job(round == 0 ? second : first, 20_000));
+      fork
+        env.send_all(list);
+      join_none
+      env.wait_cycles(2_000);
+      env.soft_mon.hold = 0;
+      env.res_mon.hold  = 0;
+      env.wait_drained();
+    end
+  endtask
+endclass
+
+// Traffic with random backpressure, aborts and resets. After each reset every port is used in
+// the first cycle after reset ends.
+class ajk_test_reset_traffic extends ajk_test;
+  bit with_aborts;
+
+  function new(string name, ajk_env env, bit with_aborts);
+    super.new(name, env);
+    this.with_aborts = with_aborts;
+  endfunction
+
+  task first_cycle_access(ajk_code code);
+    bit [31:0] data;
+    bit [1:0] resp;
+    bit [1:0] wresp;
+    ajk_job job = env.random_job(code, 20_000);
+    bit [11:0] addr[$];
+    bit [31:0] image[$];
+    code.reg_image(addr, image);
+    env.axil.max_delay = 0;
+    env.set_backpressure(100);
+    fork
+      env.axil.write(AJK_REG_GEOMETRY, image[0], wresp);
+      env.axil.read(AJK_REG_ID, data, resp);
+      env.send(job);
+    join_none
+    env.wait_cycles(40);
+    if (wresp != 0) fail($sformatf("write in the first cycle after reset answered %0d", wresp));
+    if (resp != 0 || data[31:16] != AJK_ID_MAGIC)
+      fail($sformatf("ID read in the first cycle after reset: 0x%08x resp %0d", data, resp));
+    if (env.sb.pending() != 0) fail("a syndrome was accepted with ENABLE at 0 after reset");
+    env.program_ok(code);
+    env.wait_drained();
+    env.axil.max_delay = 2;
+  endtask
+
+  virtual task body();
+    ajk_code codes[$];
+    codes.push_back(ajk_codes::gross(20));
+    codes.push_back(ajk_codes::lift_one(10));
+    if (env.cluster_built) codes.push_back(ajk_codes::cluster_one(20));
+    for (int round = 0; round < 6; round++) begin
+      ajk_code code = codes[round % codes.size()];
+      int span = $urandom_range(4_000, 500);
+      env.program_ok(code);
+      env.set_backpressure($urandom_range(100, 30));
+      env.synd.gap_pct = $urandom_range(40, 0);
+      fork
+        begin
+          fork
+            forever begin
+              ajk_job job = env.random_job(code, $urandom_range(40_000, 2_000));
+              job.abort_ok = with_aborts;
+              env.send(job);
+            end
+            if (with_aborts) begin
+              forever begin
+                env.wait_cycles($urandom_range(300, 20));
+                if (env.sb.res_queue.size() > 0)
+                  env.abort(env.sb.res_queue[$urandom_range(env.sb.res_queue.size() - 1, 0)].tag);
+              end
+            end
+          join_none
+          env.wait_cycles(span);
+          env.reset($urandom_range(6, 1));
+          disable fork;
+        end
+      join
+      env.recover();
+      first_cycle_access(code);
+    end
+  endtask
+endclass

@@ -1,0 +1,278 @@
+// Decodes checked bit-exact against the model, and the latency and throughput targets.
+
+class ajk_test_decode_gross extends ajk_test;
+  function new(ajk_env env);
+    super.new("decode_gross", env);
+  endfunction
+
+  virtual task body();
+    ajk_code code = ajk_codes::gross();
+    ajk_code damped = code.copy("gross_damped");
+    damped.damping = 5;
+    decode_random(code, 24, 2_000, 40_000);
+    decode_random(damped, 16, 10_000, 60_000);
+  endtask
+endclass
+
+class ajk_test_decode_random_codes extends ajk_test;
+  function new(ajk_env env);
+    super.new("decode_random_codes", env);
+  endfunction
+
+  virtual task body();
+    for (int n = 0; n < 6; n++) begin
+      ajk_code code = ajk_codes::random_plain($sformatf("random_%0d", n));
+      $display("[%0d] %s", env.cycle(), code.describe());
+      decode_random(code, 6, 5_000, 80_000);
+    end
+  endtask
+endclass
+
+class ajk_test_zero_syndrome extends ajk_test;
+  function new(ajk_env env);
+    super.new("zero_syndrome", env);
+  endfunction
+
+  virtual task body();
+    ajk_code codes[$];
+    ajk_job jobs[$];
+    ajk_code capped = ajk_codes::gross(0);
+    capped.name = "gross_cap0";
+    codes.push_back(ajk_codes::gross());
+    codes.push_back(ajk_codes::lift_max());
+    if (env.cluster_built) codes.push_back(ajk_codes::cluster_one());
+    foreach (codes[n]) begin
+      env.program_ok(codes[n]);
+      jobs.delete();
+      for (int k = 0; k < 3; k++) jobs.push_back(env.syndrome_job(codes[n], '0));
+      env.run_jobs(jobs);
+      foreach (jobs[k]) begin
+        if (!jobs[k].status_converged() || jobs[k].status_iterations() != 0)
+          fail($sformatf("%s: zero syndrome took %0d iterations, converged %0d",
+                         jobs[k].describe(), jobs[k].status_iterations(),
+                         jobs[k].status_converged()));
+      end
+    end
+
+    // ITER_CAP 0 runs the prior check alone.
+    env.program_ok(capped);
+    jobs.delete();
+    jobs.push_back(env.syndrome_job(capped, '0));
+    for (int k = 0; k < 4; k++) jobs.push_back(env.random_job(capped, 20_000));
+    env.run_jobs(jobs);
+    foreach (jobs[k]) begin
+      if (jobs[k].status_iterations() != 0)
+        fail($sformatf("%s: %0d iterations with ITER_CAP 0", jobs[k].describe(),
+                       jobs[k].status_iterations()));
+    end
+  endtask
+endclass
+
+// H = [A | B] of the gross code has rank 66 of 72, so most syndromes lie outside its image.
+class ajk_test_rank_deficient extends ajk_test;
+  function new(ajk_env env);
+    super.new("rank_deficient", env);
+  endfunction
+
+  virtual task body();
+    ajk_code code = ajk_codes::gross(12, 0);
+    ajk_job jobs[$];
+    env.program_ok(code);
+    while (jobs.size() < 6) begin
+      ajk_rows_t s = '0;
+      for (int c = 0; c < code.rows(); c++) s[c] = $urandom_range(1, 0);
+      if (!code.in_image(s)) jobs.push_back(env.syndrome_job(code, s));
+    end
+    env.run_jobs(jobs);
+    foreach (jobs[k]) begin
+      if (jobs[k].status_converged() || jobs[k].status_residual() == 0 ||
+          jobs[k].status_iterations() != code.iter_cap)
+        fail($sformatf("%s: syndrome outside the image gave converged %0d, residual %0d",
+                       jobs[k].describe(), jobs[k].status_converged(),
+                       jobs[k].status_residual()));
+    end
+  endtask
+endclass
+
+class ajk_test_saturating_priors extends ajk_test;
+  function new(ajk_env env);
+    super.new("saturating_priors", env);
+  endfunction
+
+  virtual task body();
+    ajk_code code = ajk_codes::gross();
+    code.name = "gross_prior_511";
+    code.prior[0] = 511;
+    code.prior[1] = -512;
+    code.prior[2] = 1;
+    decode_random(code, 8, 5_000, 50_000);
+    code = code.copy("gross_prior_mixed");
+    code.prior[0] = 511;
+    code.prior[1] = 511;
+    code.prior[2] = 300;
+    code.damping = 8;
+    decode_random(code, 8, 5_000, 50_000);
+    code = code.copy("gross_prior_small");
+    code.set_priors(2);
+    decode_random(code, 8, 5_000, 50_000);
+  endtask
+endclass
+
+class ajk_test_lift_one extends ajk_test;
+  function new(ajk_env env);
+    super.new("lift_one", env);
+  endfunction
+
+  virtual task body();
+    ajk_code code = ajk_codes::lift_one();
+    decode_random(code, 20, 50_000, 250_000);
+    code = code.copy("lift_one_layered");
+    code.layered = 1;
+    decode_random(code, 10, 50_000, 250_000);
+  endtask
+endclass
+
+class ajk_test_lift_max extends ajk_test;
+  function new(ajk_env env);
+    super.new("lift_max", env);
+  endfunction
+
+  virtual task body();
+    decode_random(ajk_codes::lift_max(), 12, 5_000, 40_000);
+    decode_random(ajk_codes::lift_11x11(), 8, 5_000, 40_000);
+  endtask
+endclass
+
+class ajk_test_output_backpressure extends ajk_test;
+  function new(ajk_env env);
+    super.new("output_backpressure", env);
+  endfunction
+
+  virtual task body();
+    ajk_code code = ajk_codes::gross();
+    ajk_job jobs[$];
+    env.program_ok(code);
+    for (int round = 0; round < 3; round++) begin
+      jobs.delete();
+      for (int n = 0; n < 4; n++) jobs.push_back(env.random_job(code, 20_000));
+      env.res_mon.hold  = 1;
+      env.soft_mon.hold = (round != 1);
+      fork
+        env.send_all(jobs);
+      join_none
+      env.wait_cycles(3_000);
+      env.res_mon.hold  = 0;
+      env.soft_mon.hold = 0;
+      env.wait_drained();
+    end
+  endtask
+endclass
+
+class ajk_test_packet_errors extends ajk_test;
+  function new(ajk_env env);
+    super.new("packet_errors", env);
+  endfunction
+
+  virtual task body();
+    ajk_code codes[2];
+    ajk_job jobs[$];
+    codes[0] = ajk_codes::gross();
+    codes[1] = ajk_codes::lift_max();
+    foreach (codes[i]) begin
+      ajk_code code = codes[i];
+      env.program_ok(code);
+      jobs.delete();
+      for (int n = 0; n < 10; n++) begin
+        int kind = $urandom_range(2, 0);
+        int extra = (kind == AJK_JOB_SHORT) ? $urandom_range(code.synd_beats() - 1, 1) :
+            $urandom_range(3, 1);
+        jobs.push_back(env.make_job(code, env.random_error(code, 20_000), kind, extra));
+      end
+      env.run_jobs(jobs);
+    end
+  endtask
+endclass
+
+class ajk_test_latency extends ajk_test;
+  function new(ajk_env env);
+    super.new("latency", env);
+  endfunction
+
+  task measure(ajk_code code);
+    ajk_job job;
+    int cycles;
+    env.program_ok(code);
+    job = job_with_iterations(code, code.iter_cap, 40_000);
+    measure_latency(job, cycles);
+    $display("LATENCY %s: %0d cycles from the last syndrome beat to the last result beat, %0d iterations",
+             code.name, cycles, job.status_iterations());
+    if (job.status_iterations() != code.iter_cap)
+      fail($sformatf("%s: latency job ran %0d iterations", code.name, job.status_iterations()));
+    if (cycles > AJK_TB_LATENCY_TARGET)
+      fail($sformatf("%s: latency %0d cycles over the target of %0d", code.name, cycles,
+                     AJK_TB_LATENCY_TARGET));
+  endtask
+
+  virtual task body();
+    measure(ajk_codes::gross(20));
+    if (env.cluster_built) measure(ajk_codes::cluster_one(20));
+  endtask
+endclass
+
+class ajk_test_throughput extends ajk_test;
+  function new(ajk_env env);
+    super.new("throughput", env);
+  endfunction
+
+  task stream(ajk_code code, int count);
+    ajk_job jobs[$];
+    longint unsigned start;
+    int stalls = 0;
+    env.program_ok(code);
+    for (int n = 0; n < count; n++) jobs.push_back(job_with_iterations(code, code.iter_cap, 40_000));
+    env.wait_drained();
+    env.set_backpressure(100);
+    env.synd.gap_pct = 0;
+    env.wait_cycles(10);
+    start = env.cycle();
+    foreach (jobs[n]) begin
+      while (env.cycle() < start + longint'(n) * AJK_TB_JOB_INTERVAL) env.wait_cycles(1);
+      env.send(jobs[n]);
+      stalls += jobs[n].stall_cycles;
+    end
+    env.wait_drained();
+    $display("THROUGHPUT %s: %0d jobs, one every %0d cycles, %0d input stall cycles", code.name,
+             count, AJK_TB_JOB_INTERVAL, stalls);
+    if (stalls != 0)
+      fail($sformatf("%s: the input stalled %0d cycles at one job every %0d cycles", code.name,
+                     stalls, AJK_TB_JOB_INTERVAL));
+  endtask
+
+  virtual task body();
+    stream(ajk_codes::gross(20), 8);
+    if (env.cluster_built) stream(ajk_codes::cluster_one(20), 8);
+  endtask
+endclass
+
+// CLUSTER CODES
+
+class ajk_test_cluster extends ajk_test;
+  ajk_code code;
+  int jobs;
+  int min_ppm;
+  int max_ppm;
+
+  function new(string name, ajk_env env, ajk_code code, int jobs = 12, int min_ppm = 5_000,
+               int max_ppm = 40_000);
+    super.new(name, env);
+    this.code = code;
+    this.jobs = jobs;
+    this.min_ppm = min_ppm;
+    this.max_ppm = max_ppm;
+  endfunction
+
+  virtual task body();
+    $display("[%0d] %s", env.cycle(), code.describe());
+    decode_random(code, jobs, min_ppm, max_ppm);
+  endtask
+endclass
