@@ -36,22 +36,26 @@ module ajk_ram_sp #(
             wire [ROW_W-1:0]                tile_row;
             wire [TILE_COLS*TILE_WIDTH-1:0] tile_wdata;
             wire [TILE_COLS*TILE_WIDTH-1:0] tile_rdata [0:TILE_ROWS-1];
-            reg  [ROW_W-1:0]                tile_row_q;
 
             assign tile_wdata = {{(TILE_COLS * TILE_WIDTH - WIDTH) {1'b0}}, ram_wdata};
 
             if (TILE_ROWS > 1) begin : g_rows
+                reg [ROW_W-1:0] tile_row_q;
+
                 assign tile_addr = ram_addr[TILE_ADDR_W-1:0];
                 assign tile_row  = ram_addr[ADDR_W-1:TILE_ADDR_W];
+
+                always @(posedge clk) begin
+                    if (ram_enable) begin
+                        tile_row_q <= tile_row;
+                    end
+                end
+
+                assign ram_rdata = tile_rdata[tile_row_q][WIDTH-1:0];
             end else begin : g_one_row
                 assign tile_addr = {{(TILE_ADDR_W - ADDR_W) {1'b0}}, ram_addr};
                 assign tile_row  = {ROW_W{1'b0}};
-            end
-
-            always @(posedge clk) begin
-                if (ram_enable) begin
-                    tile_row_q <= tile_row;
-                end
+                assign ram_rdata = tile_rdata[0][WIDTH-1:0];
             end
 
             for (row = 0; row < TILE_ROWS; row = row + 1) begin : g_tile_row
@@ -79,8 +83,6 @@ module ajk_ram_sp #(
                     end
                 end
             end
-
-            assign ram_rdata = tile_rdata[tile_row_q][WIDTH-1:0];
 
         end else begin : g_behavioural
             // BEHAVIOURAL ARRAY
