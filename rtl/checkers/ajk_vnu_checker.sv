@@ -9,7 +9,7 @@ module ajk_vnu_checker #(
     input logic                seq_rd_valid,
     input logic                cnu_em_valid,
     input logic                clu_em_valid,
-    input logic [1:0]          clu_em_plane_en,
+    input logic [         1:0] clu_em_plane_en,
     input logic                seq_job_start,
     input logic                seq_flood_swap,
     input logic                seq_layer_end,
@@ -19,8 +19,8 @@ module ajk_vnu_checker #(
     input logic                valid_sum,
     input logic                valid_shift,
     input logic                last_shift,
-    input logic [2:0]          word_shift,
-    input logic [7:0]          word_used,
+    input logic [         2:0] word_shift,
+    input logic [         7:0] word_used,
     input logic [LANES*17-1:0] acc_base,
     input logic [LANES*12-1:0] msg_sh_delta,
     input logic                vnu_acc_last,
@@ -40,9 +40,9 @@ module ajk_vnu_checker #(
             logic signed [17:0] base;
             logic signed [17:0] delta;
             logic signed [17:0] sum;
-            base  = 18'($signed(acc_base[lane*17+:17]));
+            base = 18'($signed(acc_base[lane*17+:17]));
             delta = 18'($signed(msg_sh_delta[lane*12+:12]));
-            sum   = base + delta;
+            sum = base + delta;
             overflow[lane] = (sum > 18'sd65535) || (sum < -18'sd65536);
         end
     end
@@ -52,8 +52,17 @@ module ajk_vnu_checker #(
 
     // CONTROL KNOWN
     a_control_known :
-    assert property (!$isunknown({seq_rd_valid, cnu_em_valid, clu_em_valid, seq_job_start,
-                                  seq_flood_swap, seq_layer_end, seq_snapshot}));
+    assert property (!$isunknown(
+        {
+            seq_rd_valid,
+            cnu_em_valid,
+            clu_em_valid,
+            seq_job_start,
+            seq_flood_swap,
+            seq_layer_end,
+            seq_snapshot
+        }
+    ));
 
     // EMIT SOURCES
     a_one_emit_source :
