@@ -118,8 +118,8 @@ module ajk_clu #(
     reg                 clu_pair_b_s1;
     reg                 clu_rem1_s1;
     reg                 clu_rem2_s1;
-    reg  [WEIGHT_W-1:0] clu_weight0_s1;
-    reg  [WEIGHT_W-1:0] clu_weight1_s1;
+    reg  [WEIGHT_W-1:0] clu_w_rem_s1;
+    reg  [WEIGHT_W-1:0] clu_w_pair_s1;
     reg                 clu_word_off_s1;
     reg  [GROT_W-1:0]   clu_group_rot_s1;
     reg  [ROT_W-1:0]    clu_lane_rot_s1;
@@ -145,8 +145,8 @@ module ajk_clu #(
             clu_pair_b_s1    <= 1'b0;
             clu_rem1_s1      <= 1'b0;
             clu_rem2_s1      <= 1'b0;
-            clu_weight0_s1   <= {WEIGHT_W{1'b0}};
-            clu_weight1_s1   <= {WEIGHT_W{1'b0}};
+            clu_w_rem_s1     <= {WEIGHT_W{1'b0}};
+            clu_w_pair_s1    <= {WEIGHT_W{1'b0}};
             clu_word_off_s1  <= 1'b0;
             clu_group_rot_s1 <= {GROT_W{1'b0}};
             clu_lane_rot_s1  <= {ROT_W{1'b0}};
@@ -168,8 +168,8 @@ module ajk_clu #(
                 clu_pair_b_s1    <= pair_b_in;
                 clu_rem1_s1      <= rem1_in;
                 clu_rem2_s1      <= rem2_in;
-                clu_weight0_s1   <= rem1_in ? w_rem_in : w_pair_in;
-                clu_weight1_s1   <= w_rem_in;
+                clu_w_rem_s1     <= w_rem_in;
+                clu_w_pair_s1    <= w_pair_in;
                 clu_word_off_s1  <= cfg_type_xchg_word_off[type_in];
                 clu_group_rot_s1 <= cfg_type_xchg_group_rot[type_in*GROT_W+:GROT_W];
                 clu_lane_rot_s1  <= cfg_type_xchg_lane_rot[type_in*ROT_W+:ROT_W];
@@ -251,8 +251,8 @@ module ajk_clu #(
                 clu_pair_a_s2    <= clu_pair_a_s1;
                 clu_pair_b_s2    <= clu_pair_b_s1;
                 clu_pass_last_s2 <= clu_pass_last_s1;
-                clu_weight0_s2   <= clu_weight0_s1;
-                clu_weight1_s2   <= clu_weight1_s1;
+                clu_weight0_s2   <= clu_rem1_s1 ? clu_w_rem_s1 : clu_w_pair_s1;
+                clu_weight1_s2   <= clu_w_rem_s1;
                 clu_wb_s2        <= clu_wb_s1;
             end
         end

@@ -41,26 +41,30 @@ module ajk_clu_exchange #(
     genvar lane;
 
     // TYPE OF THE PASS
+    // Check word w meets partner word (w + r) mod S. The word that wraps takes
+    // one more group, which can reach N and then wraps to 0. Both rotations are
+    // registered here so that the shifters start from flops.
+    wire [GROT_W-1:0] group_step  = xchg_group_rot_s1 + {3'd0, cfg_lift_m};
+    wire [GROT_W-1:0] group_carry = (group_step == cfg_lane_count) ? {GROT_W{1'b0}} : group_step;
+
     reg              xchg_word_off_q;
     reg [GROT_W-1:0] xchg_group_rot_q;
+    reg [GROT_W-1:0] xchg_group_carry_q;
     reg [3:0]        xchg_lane_rot_q;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            xchg_word_off_q  <= 1'b0;
-            xchg_group_rot_q <= {GROT_W{1'b0}};
-            xchg_lane_rot_q  <= 4'd0;
+            xchg_word_off_q    <= 1'b0;
+            xchg_group_rot_q   <= {GROT_W{1'b0}};
+            xchg_group_carry_q <= {GROT_W{1'b0}};
+            xchg_lane_rot_q    <= 4'd0;
         end else if (xchg_start_s1) begin
-            xchg_word_off_q  <= xchg_word_off_s1;
-            xchg_group_rot_q <= xchg_group_rot_s1;
-            xchg_lane_rot_q  <= xchg_lane_rot_s1;
+            xchg_word_off_q    <= xchg_word_off_s1;
+            xchg_group_rot_q   <= xchg_group_rot_s1;
+            xchg_group_carry_q <= group_carry;
+            xchg_lane_rot_q    <= xchg_lane_rot_s1;
         end
     end
-
-    // Check word w meets partner word (w + r) mod S. The word that wraps takes
-    // one more group, which can reach N and then wraps to 0.
-    wire [GROT_W-1:0] group_step  = xchg_group_rot_q + {3'd0, cfg_lift_m};
-    wire [GROT_W-1:0] group_carry = (group_step == cfg_lane_count) ? {GROT_W{1'b0}} : group_step;
 
     // SEQUENCE
     // Words go through one at a time so that one shifter serves both. Forward
@@ -107,8 +111,21 @@ module ajk_clu_exchange #(
     assign xchg_word_x0  = xchg_second_x0;
 
     // FORWARD, L2 TO C1
+    // Word 0 never wraps. Word 1 wraps when r = 1, and its rotation is loaded
+    // while word 0 is in the shifter.
+    reg  [GROT_W-1:0] xchg_fwd_group_x0;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            xchg_fwd_group_x0 <= {GROT_W{1'b0}};
+        end else if (xchg_start_s1) begin
+            xchg_fwd_group_x0 <= xchg_group_rot_s1;
+        end else if (xchg_first_x0) begin
+            xchg_fwd_group_x0 <= xchg_word_off_q ? xchg_group_carry_q : xchg_group_rot_q;
+        end
+    end
+
     wire              fwd_source = cfg_fold2 && (xchg_word_x0 ^ xchg_word_off_q);
-    wire              fwd_carry  = cfg_fold2 && xchg_word_x0 && xchg_word_off_q;
     wire [MSG_W-1:0]  fwd_in     = fwd_source ? xchg_fold2[MSG_W+:MSG_W] : xchg_fold2[0+:MSG_W];
     wire [MSG_W-1:0]  fwd_out;
     reg  [MSG_W-1:0]  xchg_l2_q;
@@ -119,7 +136,7 @@ module ajk_clu_exchange #(
         .INVERSE(0)
     ) u_forward (
         .shift_in      (fwd_in),
-        .shift_group   (fwd_carry ? group_carry : xchg_group_rot_q),
+        .shift_group   (xchg_fwd_group_x0),
         .shift_lane    (xchg_lane_rot_q),
         .cfg_lift_m    (cfg_lift_m),
         .cfg_lane_count(cfg_lane_count),
@@ -141,7 +158,7 @@ module ajk_clu_exchange #(
     wire              inv_carry_y0  = cfg_fold2 && xchg_word_off_q && !xchg_word_y0;
     wire [MSG_W-1:0]  x_sum_y0;
     reg  [MSG_W-1:0]  xchg_x_y1;
-    reg               xchg_carry_y1;
+    reg  [GROT_W-1:0] xchg_inv_group_y1;
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_x
@@ -157,9 +174,9 @@ module ajk_clu_exchange #(
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            xchg_carry_y1 <= 1'b0;
+            xchg_inv_group_y1 <= {GROT_W{1'b0}};
         end else if (xchg_valid_y0) begin
-            xchg_carry_y1 <= inv_carry_y0;
+            xchg_inv_group_y1 <= inv_carry_y0 ? xchg_group_carry_q : xchg_group_rot_q;
         end
     end
 
@@ -179,7 +196,7 @@ module ajk_clu_exchange #(
         .INVERSE(1)
     ) u_inverse (
         .shift_in      (xchg_x_y1),
-        .shift_group   (xchg_carry_y1 ? group_carry : xchg_group_rot_q),
+        .shift_group   (xchg_inv_group_y1),
         .shift_lane    (xchg_lane_rot_q),
         .cfg_lift_m    (cfg_lift_m),
         .cfg_lane_count(cfg_lane_count),

@@ -46,18 +46,28 @@ module ajk_clu_pair #(
     genvar lane;
 
     // PAIR INPUTS
+    // The parity stage takes its max* operands already negated from these
+    // registers, so that it holds one max* and nothing else.
     reg  [MSG_W-1:0]   pair_va_q [0:1];
     reg  [MSG_W-1:0]   pair_vb_q [0:1];
-    reg  [E11_VEC-1:0] pair_e11_q;
-    wire [E11_VEC-1:0] e11_next;
+    reg  [E11_VEC-1:0] pair_neg_e11_q;
+    reg  [E11_VEC-1:0] pair_neg_va_q;
+    reg  [E11_VEC-1:0] pair_neg_vb_q;
+    wire [E11_VEC-1:0] neg_e11_next;
+    wire [E11_VEC-1:0] neg_va_next;
+    wire [E11_VEC-1:0] neg_vb_next;
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_e11
             wire signed [LLR_W-1:0] v  = pair_v_s1[lane*LLR_W+:LLR_W];
             wire signed [LLR_W-1:0] va = pair_cap_a_s1 ? v : pair_va_q[pair_word_s1][lane*LLR_W+:LLR_W];
             wire signed [LLR_W-1:0] vb = pair_cap_b_s1 ? v : pair_vb_q[pair_word_s1][lane*LLR_W+:LLR_W];
+            wire signed [E11_W-1:0] va_ext = {va[LLR_W-1], va};
+            wire signed [E11_W-1:0] vb_ext = {vb[LLR_W-1], vb};
 
-            assign e11_next[lane*E11_W+:E11_W] = {va[LLR_W-1], va} + {vb[LLR_W-1], vb};
+            assign neg_e11_next[lane*E11_W+:E11_W] = -va_ext - vb_ext;
+            assign neg_va_next[lane*E11_W+:E11_W]  = -va_ext;
+            assign neg_vb_next[lane*E11_W+:E11_W]  = -vb_ext;
         end
     endgenerate
 
@@ -69,7 +79,9 @@ module ajk_clu_pair #(
             pair_vb_q[pair_word_s1] <= pair_v_s1;
         end
         if (pair_cap_a_s1 || pair_cap_b_s1) begin
-            pair_e11_q <= e11_next;
+            pair_neg_e11_q <= neg_e11_next;
+            pair_neg_va_q  <= neg_va_next;
+            pair_neg_vb_q  <= neg_vb_next;
         end
     end
 
@@ -105,11 +117,6 @@ module ajk_clu_pair #(
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_parity
-            wire signed [E11_W-1:0] e11 = pair_e11_q[lane*E11_W+:E11_W];
-            wire signed [LLR_W-1:0] va  = pair_va_q[pair_word_p1][lane*LLR_W+:LLR_W];
-            wire signed [LLR_W-1:0] vb  = pair_vb_q[pair_word_p1][lane*LLR_W+:LLR_W];
-            wire signed [E11_W-1:0] neg_va = -{va[LLR_W-1], va};
-            wire signed [E11_W-1:0] neg_vb = -{vb[LLR_W-1], vb};
             wire signed [PM_W-1:0]  even;
             wire signed [PM_W-1:0]  odd;
             wire signed [PM_W:0]    diff;
@@ -118,15 +125,15 @@ module ajk_clu_pair #(
                 .WIDTH(E11_W)
             ) u_even (
                 .max_x  ({E11_W{1'b0}}),
-                .max_y  (-e11),
+                .max_y  (pair_neg_e11_q[lane*E11_W+:E11_W]),
                 .max_out(even)
             );
 
             ajk_maxstar #(
                 .WIDTH(E11_W)
             ) u_odd (
-                .max_x  (neg_vb),
-                .max_y  (neg_va),
+                .max_x  (pair_neg_vb_q[lane*E11_W+:E11_W]),
+                .max_y  (pair_neg_va_q[lane*E11_W+:E11_W]),
                 .max_out(odd)
             );
 
@@ -165,9 +172,11 @@ module ajk_clu_pair #(
     reg                pair_word_x3;
     reg  [E11_VEC-1:0] pair_vbl1_x1;
     reg  [E11_VEC-1:0] pair_val1_x1;
-    reg  [E11_VEC-1:0] pair_w_x2;
-    reg  [D_VEC-1:0]   pair_d01_x2;
-    reg  [D_VEC-1:0]   pair_d10_x2;
+    reg  [D_VEC-1:0]   pair_neg_w_x2;
+    reg  [D_VEC-1:0]   pair_neg_d01_x2;
+    reg  [D_VEC-1:0]   pair_neg_d10_x2;
+    reg  [D_VEC-1:0]   pair_neg_va_x2;
+    reg  [D_VEC-1:0]   pair_neg_vb_x2;
     reg  [MSG_W-1:0]   pair_l2_x2;
     reg  [DM_VEC-1:0]  pair_a_even_x3;
     reg  [DM_VEC-1:0]  pair_a_odd_x3;
@@ -179,9 +188,11 @@ module ajk_clu_pair #(
 
     wire [E11_VEC-1:0] vbl1_next;
     wire [E11_VEC-1:0] val1_next;
-    wire [E11_VEC-1:0] w_next;
-    wire [D_VEC-1:0]   d01_next;
-    wire [D_VEC-1:0]   d10_next;
+    wire [D_VEC-1:0]   neg_w_next;
+    wire [D_VEC-1:0]   neg_d01_next;
+    wire [D_VEC-1:0]   neg_d10_next;
+    wire [D_VEC-1:0]   neg_va_x2_next;
+    wire [D_VEC-1:0]   neg_vb_x2_next;
     wire [MSG_W-1:0]   virtual_next;
     wire [DM_VEC-1:0]  a_even_next;
     wire [DM_VEC-1:0]  a_odd_next;
@@ -224,30 +235,31 @@ module ajk_clu_pair #(
             assign vbl1_next[lane*E11_W+:E11_W] = {vb_x0[LLR_W-1], vb_x0} + {l1_x0[LLR_W-1], l1_x0};
             assign val1_next[lane*E11_W+:E11_W] = {va_x0[LLR_W-1], va_x0} + {l1_x0[LLR_W-1], l1_x0};
 
-            // x1: W and the odd-state sums
+            // x1: the negated max* operands
             wire signed [LLR_W-1:0] l1_x1   = pair_fold1[pair_word_x1*MSG_W+lane*LLR_W+:LLR_W];
             wire signed [LLR_W-1:0] l2_x1   = pair_l2_x1[lane*LLR_W+:LLR_W];
-            wire signed [E11_W-1:0] vbl1_x1 = pair_vbl1_x1[lane*E11_W+:E11_W];
-            wire signed [E11_W-1:0] val1_x1 = pair_val1_x1[lane*E11_W+:E11_W];
+            wire signed [LLR_W-1:0] va_x1   = pair_va_q[pair_word_x1][lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] vb_x1   = pair_vb_q[pair_word_x1][lane*LLR_W+:LLR_W];
+            wire signed [D_W-1:0]   l1_ext  = {{2{l1_x1[LLR_W-1]}}, l1_x1};
+            wire signed [D_W-1:0]   l2_ext  = {{2{l2_x1[LLR_W-1]}}, l2_x1};
+            wire signed [D_W-1:0]   vbl1_x1 = {pair_vbl1_x1[lane*E11_W+E11_W-1], pair_vbl1_x1[lane*E11_W+:E11_W]};
+            wire signed [D_W-1:0]   val1_x1 = {pair_val1_x1[lane*E11_W+E11_W-1], pair_val1_x1[lane*E11_W+:E11_W]};
 
-            assign w_next[lane*E11_W+:E11_W] = {l1_x1[LLR_W-1], l1_x1} + {l2_x1[LLR_W-1], l2_x1};
-            assign d01_next[lane*D_W+:D_W]   = {vbl1_x1[E11_W-1], vbl1_x1} +
-                                               {{2{l2_x1[LLR_W-1]}}, l2_x1};
-            assign d10_next[lane*D_W+:D_W]   = {val1_x1[E11_W-1], val1_x1} +
-                                               {{2{l2_x1[LLR_W-1]}}, l2_x1};
+            assign neg_w_next[lane*D_W+:D_W]   = -l1_ext - l2_ext;
+            assign neg_d01_next[lane*D_W+:D_W] = -vbl1_x1 - l2_ext;
+            assign neg_d10_next[lane*D_W+:D_W] = -val1_x1 - l2_ext;
+            assign neg_va_x2_next[lane*D_W+:D_W] = -{{2{va_x1[LLR_W-1]}}, va_x1};
+            assign neg_vb_x2_next[lane*D_W+:D_W] = -{{2{vb_x1[LLR_W-1]}}, vb_x1};
 
             // x2: V and the four max* terms
             wire signed [LLR_W-1:0] parity_x2 = pair_parity_q[pair_word_x2][lane*LLR_W+:LLR_W];
             wire signed [LLR_W-1:0] l2_x2     = pair_l2_x2[lane*LLR_W+:LLR_W];
             wire signed [E11_W-1:0] v_sum     = {parity_x2[LLR_W-1], parity_x2} + {l2_x2[LLR_W-1], l2_x2};
-            wire signed [LLR_W-1:0] va_x2     = pair_va_q[pair_word_x2][lane*LLR_W+:LLR_W];
-            wire signed [LLR_W-1:0] vb_x2     = pair_vb_q[pair_word_x2][lane*LLR_W+:LLR_W];
-            wire signed [E11_W-1:0] w_x2      = pair_w_x2[lane*E11_W+:E11_W];
-            wire signed [D_W-1:0]   neg_w     = -{w_x2[E11_W-1], w_x2};
-            wire signed [D_W-1:0]   neg_va    = -{{2{va_x2[LLR_W-1]}}, va_x2};
-            wire signed [D_W-1:0]   neg_vb    = -{{2{vb_x2[LLR_W-1]}}, vb_x2};
-            wire signed [D_W-1:0]   neg_d01   = -pair_d01_x2[lane*D_W+:D_W];
-            wire signed [D_W-1:0]   neg_d10   = -pair_d10_x2[lane*D_W+:D_W];
+            wire signed [D_W-1:0]   neg_w     = pair_neg_w_x2[lane*D_W+:D_W];
+            wire signed [D_W-1:0]   neg_va    = pair_neg_va_x2[lane*D_W+:D_W];
+            wire signed [D_W-1:0]   neg_vb    = pair_neg_vb_x2[lane*D_W+:D_W];
+            wire signed [D_W-1:0]   neg_d01   = pair_neg_d01_x2[lane*D_W+:D_W];
+            wire signed [D_W-1:0]   neg_d10   = pair_neg_d10_x2[lane*D_W+:D_W];
             wire signed [DM_W-1:0]  a_even;
             wire signed [DM_W-1:0]  a_odd;
             wire signed [DM_W-1:0]  b_even;
@@ -317,10 +329,12 @@ module ajk_clu_pair #(
             pair_val1_x1 <= val1_next;
         end
         if (pair_valid_x1) begin
-            pair_w_x2   <= w_next;
-            pair_d01_x2 <= d01_next;
-            pair_d10_x2 <= d10_next;
-            pair_l2_x2  <= pair_l2_x1;
+            pair_neg_w_x2   <= neg_w_next;
+            pair_neg_d01_x2 <= neg_d01_next;
+            pair_neg_d10_x2 <= neg_d10_next;
+            pair_neg_va_x2  <= neg_va_x2_next;
+            pair_neg_vb_x2  <= neg_vb_x2_next;
+            pair_l2_x2      <= pair_l2_x1;
         end
         if (pair_valid_x2) begin
             pair_virtual_q[pair_word_x2] <= virtual_next;
