@@ -10,10 +10,18 @@ rtl/ajk_host_commit.v
 rtl/ajk_host_input.v
 rtl/ajk_host_output.v
 rtl/ajk_host.v
+rtl/ajk_seq_unpack.v
+rtl/ajk_seq_beat.v
+rtl/ajk_seq_osc.v
 rtl/ajk_seq.v
 rtl/ajk_msg.v
 rtl/ajk_cnu.v
+rtl/ajk_clu_role.v
+rtl/ajk_clu_exchange.v
+rtl/ajk_clu_pair.v
 rtl/ajk_clu.v
 rtl/ajk_vnu.v
+rtl/ajk_out_check.v
+rtl/ajk_out_pack.v
 rtl/ajk_out.v
 rtl/ajk_top.v

@@ -20,6 +20,6 @@ module ajk_maxstar #(
         .corr_value   (corr)
     );
 
-    assign max_out = larger + $signed({1'b0, corr});
+    assign max_out = larger + $signed({{(WIDTH - 3){1'b0}}, corr});
 
 endmodule

@@ -1,5 +1,8 @@
 // Shared widths, limits, register map and field positions of Ajka-GBP.
 
+// Every module includes all of these and uses only some of them.
+/* verilator lint_off UNUSEDPARAM */
+
 // CAPACITY
 localparam integer AJK_MAX_BLOCK_ROWS = 4;
 localparam integer AJK_MAX_BLOCK_COLS = 8;
@@ -157,3 +160,5 @@ localparam integer AJK_BEAT_TAG_W    = 36;
 // FIXED LATENCIES (cycles)
 localparam integer AJK_MSG_RD_LAT    = 2;   // read beat to msg beat
 localparam integer AJK_CLU_EMIT_GAP  = 4;   // last collect beat to first emit beat of one type
+
+/* verilator lint_on UNUSEDPARAM */
