@@ -271,6 +271,7 @@ module tb_clu;
         string            where;
     endclass
 
+    bit      tight_spacing = 1'b0;   // back-to-back beats and the bare emit gap
     beat_c   drive_q[$];
     expect_c expect_q[$];
     expect_c sent_q[$];      // emit beats driven, waiting for their output
@@ -382,6 +383,7 @@ module tb_clu;
 
                         // Spacing: the first emit beat waits the emit gap plus a little.
                         if (emit && beat_index == 0) b.idle_before = AJK_CLU_EMIT_GAP - 1 + gap_extra;
+                        else if (tight_spacing) b.idle_before = 0;
                         else if (!emit && beat_index == 0) b.idle_before = rnd_range(0, 3);
                         else b.idle_before = (rnd() % 8 == 0) ? 1 : 0;
                         b.plain_filler = (rnd() % 2 == 0);
@@ -516,10 +518,15 @@ module tb_clu;
     endfunction
 
     longint unsigned emit_in_cycles[$];
+    longint unsigned first_collect_cycle;
+    longint unsigned last_emit_cycle;
 
     always @(posedge clk) begin
         if (!rst_n) emit_in_cycles.delete();
         else if (msg_beat_valid && msg_beat_tag[AJK_TAG_KIND_LSB+:2] == AJK_KIND_EMIT) emit_in_cycles.push_back(cycle);
+        if (msg_beat_valid && msg_beat_tag[AJK_TAG_KIND_LSB+:2] == AJK_KIND_COLLECT && msg_beat_tag[AJK_TAG_FIRST] &&
+            !msg_beat_tag[AJK_TAG_SIDE] && !msg_beat_tag[AJK_TAG_WORD]) first_collect_cycle = cycle;
+        if (clu_em_valid) last_emit_cycle = cycle;
     end
 
     always @(posedge clk) begin
@@ -682,6 +689,69 @@ module tb_clu;
         code_type(0, 1, 0, 1, 0, 1);
     endtask
 
+    // All 121 lanes in use: lift 11 x 11 folds into one full word.
+    task automatic code_full_lanes();
+        code_begin("full_lanes_11x11", 11, 11, 1, 2);
+        code_slot(0, 0, 0, 0);
+        code_slot(0, 0, 5, 7);
+        code_slot(0, 1, 1, 1);
+        code_slot(0, 1, 6, 8);
+        code_slot(0, 0, 2, 3);
+        code_slot(0, 1, 9, 10);
+        code_type(0, 0, 1, 3, 0, 2);
+    endtask
+
+    // A pass cut off by the sequencer (a dropped iteration), then whole passes.
+    task automatic drop_and_restart();
+        int cut;
+        code_cross_row_6x4();
+        code_name = "drop_and_restart";
+        if (code_commit() != 0) begin
+            $error("%s: configuration rejected", code_name);
+            case_errors++;
+        end else begin
+            for (int attempt = 0; attempt < 6; attempt++) begin
+                load_trial_inputs(MODE_MIXED);
+                queue_type(attempt % 2, MODE_MIXED, 1'b1, 0);
+                cut = rnd_range(1, drive_q.size() - 1);
+                while (drive_q.size() > cut) begin
+                    beat_c dropped = drive_q.pop_back();
+                    if (dropped.tag[AJK_TAG_KIND_LSB+:2] == AJK_KIND_EMIT) void'(expect_q.pop_back());
+                end
+                drive_all();
+                wait_drained();
+                load_trial_inputs(MODE_MIXED);
+                for (int t = 0; t < code_types; t++) queue_type(t, MODE_MIXED, t == code_types - 1, 0);
+                drive_all();
+                wait_drained();
+            end
+        end
+        finish_case(code_name);
+    endtask
+
+    // One type of the acceptance shape with no spacing beyond the emit gap. The
+    // span from its first collect beat at the unit to its last emit beat out is
+    // printed for the iteration budget.
+    task automatic acceptance_span();
+        code_same_row_12x6();
+        code_name = "acceptance_span";
+        if (code_commit() != 0) begin
+            $error("%s: configuration rejected", code_name);
+            case_errors++;
+        end else begin
+            tight_spacing = 1'b1;
+            repeat (4) @(posedge clk);
+            load_trial_inputs(MODE_MIXED);
+            queue_type(0, MODE_MIXED, 1'b1, 0);
+            drive_all();
+            wait_drained();
+            tight_spacing = 1'b0;
+            $display("one-type pass of 7 slots: %0d cycles from the first collect beat in to the last emit beat out",
+                     last_emit_cycle - first_collect_cycle + 1);
+        end
+        finish_case(code_name);
+    endtask
+
     // RESET IN THE MIDDLE OF A PASS
     task automatic reset_mid_pass();
         int cut;
@@ -766,6 +836,16 @@ module tb_clu;
         if (only == "" || only == "lift_1x1") begin
             code_lift1();
             run_code(modes_default);
+        end
+        if (only == "" || only == "full_lanes_11x11") begin
+            code_full_lanes();
+            run_code(modes_default);
+        end
+        if (only == "" || only == "drop_and_restart") begin
+            drop_and_restart();
+        end
+        if (only == "" || only == "acceptance_span") begin
+            acceptance_span();
         end
         if (only == "" || only == "reset_mid_pass") begin
             reset_mid_pass();
