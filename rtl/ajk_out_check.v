@@ -41,22 +41,17 @@ module ajk_out_check #(
     localparam integer LIFT_W      = AJK_LIFT_W;
     localparam integer RESID_W     = AJK_RESID_W;
     localparam integer BEAT_W      = AJK_CWORD_W;
-    localparam integer CHUNK       = 16;
-    localparam integer CHUNKS      = (LANES + CHUNK - 1) / CHUNK;
-    localparam integer CHUNK_CNT_W = 5;
-    localparam integer WEIGHT_W    = 8;  // weight of one word, at most LANES
 
     // BEAT ISSUE
     // Beat k checks check word k. The first beat is in the shift stage in the
     // cycle of seq_chk_start, the others follow back to back.
     reg                  out_issue_sh;  // a beat after the first is in the shift stage
-    reg  [BEAT_W-1:0]    out_beat_sh;
+    reg  [BEAT_W-1:0]    out_beat_sh;   // back at 0 after every check
     wire [2:0]           beat_count = cfg_fold2 ? {cfg_block_rows[1:0], 1'b0} : cfg_block_rows;
     wire [2:0]           beat_final = beat_count - 3'd1;
     wire                 beat_valid_sh = seq_chk_start || out_issue_sh;
-    wire [BEAT_W-1:0]    beat_index_sh = seq_chk_start ? {BEAT_W{1'b0}} : out_beat_sh;
-    wire                 beat_last_sh = ({1'b0, beat_index_sh} == beat_final);
-    wire [BEAT_W-1:0]    beat_next = (beat_valid_sh && !beat_last_sh) ? beat_index_sh + 1'b1 :
+    wire                 beat_last_sh = ({1'b0, out_beat_sh} == beat_final);
+    wire [BEAT_W-1:0]    beat_next = (beat_valid_sh && !beat_last_sh) ? out_beat_sh + 1'b1 :
                                                                         {BEAT_W{1'b0}};
 
     always @(posedge clk or negedge rst_n) begin
@@ -129,8 +124,10 @@ module ajk_out_check #(
     end
 
     // SNAPSHOT UNDER CHECK
+    // The first beat reads vnu_snap straight, the later ones the captured copy.
+    // The choice rests on a register, to keep seq_chk_start off the wide select.
     reg  [8*LANES-1:0] out_snap_chk;
-    wire [8*LANES-1:0] snap_sh = seq_chk_start ? vnu_snap : out_snap_chk;
+    wire [8*LANES-1:0] snap_sh = out_issue_sh ? out_snap_chk : vnu_snap;
 
     always @(posedge clk) begin
         if (seq_chk_start) begin
@@ -139,11 +136,9 @@ module ajk_out_check #(
     end
 
     // SHIFT STAGE
-    wire [LANES-1:0] lane_used;
-    wire [LANES-1:0] shifted_sh[0:SLOTS-1];
-    wire [LANES-1:0] syndrome_sh = seq_syndrome[beat_index_sh*LANES+:LANES];
-    reg  [LANES-1:0] parity_sh;
-    integer          parity_slot;
+    wire [LANES-1:0]       lane_used;
+    wire [SLOTS*LANES-1:0] shifted_sh;
+    wire [LANES-1:0]       syndrome_sh = seq_syndrome[out_beat_sh*LANES+:LANES];
 
     genvar lane;
     genvar shifter;
@@ -170,62 +165,18 @@ module ajk_out_check #(
                 .shift_out     (shift_out)
             );
 
-            assign shifted_sh[shifter] = out_enable_sh[shifter] ? shift_out : {LANES{1'b0}};
+            assign shifted_sh[shifter*LANES+:LANES] = out_enable_sh[shifter] ? shift_out :
+                                                                                {LANES{1'b0}};
         end
     endgenerate
 
-    always @(*) begin
-        parity_sh = syndrome_sh & lane_used;
-        for (parity_slot = 0; parity_slot < SLOTS; parity_slot = parity_slot + 1) begin
-            parity_sh = parity_sh ^ shifted_sh[parity_slot];
-        end
-    end
-
-    reg             out_valid_pc;
-    reg             out_first_pc;
-    reg             out_last_pc;
-    reg [LANES-1:0] out_parity_pc;
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            out_valid_pc <= 1'b0;
-            out_first_pc <= 1'b0;
-            out_last_pc  <= 1'b0;
-        end else begin
-            out_valid_pc <= beat_valid_sh;
-            out_first_pc <= seq_chk_start;
-            out_last_pc  <= beat_valid_sh && beat_last_sh;
-        end
-    end
-
-    always @(posedge clk) begin
-        if (beat_valid_sh) begin
-            out_parity_pc <= parity_sh;
-        end
-    end
-
-    // POPCOUNT STAGE
-    wire [CHUNKS*CHUNK-1:0]       parity_padded = {{(CHUNKS * CHUNK - LANES) {1'b0}}, out_parity_pc};
-    reg  [CHUNKS*CHUNK_CNT_W-1:0] chunk_count;
-    reg  [CHUNK_CNT_W-1:0]        chunk_sum;
-    integer                       count_chunk;
-    integer                       count_bit;
-
-    always @(*) begin
-        for (count_chunk = 0; count_chunk < CHUNKS; count_chunk = count_chunk + 1) begin
-            chunk_sum = {CHUNK_CNT_W{1'b0}};
-            for (count_bit = 0; count_bit < CHUNK; count_bit = count_bit + 1) begin
-                chunk_sum = chunk_sum +
-                    {{(CHUNK_CNT_W - 1) {1'b0}}, parity_padded[count_chunk*CHUNK+count_bit]};
-            end
-            chunk_count[count_chunk*CHUNK_CNT_W+:CHUNK_CNT_W] = chunk_sum;
-        end
-    end
-
-    reg                          out_valid_ac;
-    reg                          out_first_ac;
-    reg                          out_last_ac;
-    reg [CHUNKS*CHUNK_CNT_W-1:0] out_count_ac;
+    // The shifted words are registered apart and summed in the next stage,
+    // which keeps the XOR tree out of the shifters' cycle.
+    reg                   out_valid_ac;
+    reg                   out_first_ac;
+    reg                   out_last_ac;
+    reg [SLOTS*LANES-1:0] out_shifted_ac;
+    reg [LANES-1:0]       out_syndrome_ac;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -233,30 +184,36 @@ module ajk_out_check #(
             out_first_ac <= 1'b0;
             out_last_ac  <= 1'b0;
         end else begin
-            out_valid_ac <= out_valid_pc;
-            out_first_ac <= out_first_pc;
-            out_last_ac  <= out_last_pc;
+            out_valid_ac <= beat_valid_sh;
+            out_first_ac <= seq_chk_start;
+            out_last_ac  <= beat_valid_sh && beat_last_sh;
         end
     end
 
     always @(posedge clk) begin
-        if (out_valid_pc) begin
-            out_count_ac <= chunk_count;
+        if (beat_valid_sh) begin
+            out_shifted_ac  <= shifted_sh;
+            out_syndrome_ac <= syndrome_sh & lane_used;
         end
     end
 
-    // ACCUMULATE STAGE
-    reg  [WEIGHT_W-1:0] word_weight;
-    reg  [RESID_W-1:0]  out_resid_acc;
-    integer             sum_chunk;
-    wire [RESID_W-1:0]  resid_sum = (out_first_ac ? {RESID_W{1'b0}} : out_resid_acc) +
-                                    {{(RESID_W - WEIGHT_W) {1'b0}}, word_weight};
+    // PARITY, COUNT AND ACCUMULATE STAGE
+    // One carry-save tree takes the word's parity bits and the running sum.
+    reg  [LANES-1:0]   parity_ac;
+    reg  [RESID_W-1:0] out_resid_acc;
+    reg  [RESID_W-1:0] resid_sum;
+    integer            parity_slot;
+    integer            count_lane;
 
     always @(*) begin
-        word_weight = {WEIGHT_W{1'b0}};
-        for (sum_chunk = 0; sum_chunk < CHUNKS; sum_chunk = sum_chunk + 1) begin
-            word_weight = word_weight +
-                {{(WEIGHT_W - CHUNK_CNT_W) {1'b0}}, out_count_ac[sum_chunk*CHUNK_CNT_W+:CHUNK_CNT_W]};
+        parity_ac = out_syndrome_ac;
+        for (parity_slot = 0; parity_slot < SLOTS; parity_slot = parity_slot + 1) begin
+            parity_ac = parity_ac ^ out_shifted_ac[parity_slot*LANES+:LANES];
+        end
+
+        resid_sum = out_first_ac ? {RESID_W{1'b0}} : out_resid_acc;
+        for (count_lane = 0; count_lane < LANES; count_lane = count_lane + 1) begin
+            resid_sum = resid_sum + {{(RESID_W - 1) {1'b0}}, parity_ac[count_lane]};
         end
     end
 
@@ -288,6 +245,6 @@ module ajk_out_check #(
         end
     end
 
-    assign out_chk_busy = out_issue_sh || out_valid_pc || out_valid_ac;
+    assign out_chk_busy = out_issue_sh || out_valid_ac;
 
 endmodule

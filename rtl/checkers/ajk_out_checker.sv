@@ -34,7 +34,7 @@ module ajk_out_checker #(
 
 `include "ajk_defs.vh"
 
-    // The longest check has four beats and ends six cycles after its start.
+    // A check of up to four check words must end within six cycles of its start.
     localparam int CHECK_LAT = 6;
     // Eight packing steps and the handover.
     localparam int PACK_LAT  = AJK_POST_WORDS + 1;

@@ -1,0 +1,36 @@
+# CLOCK
+# 575 MHz at the slow corner. Times are in ps, the unit of the ASAP7 libraries.
+set clock_period 1739
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# Jitter and skew that the ideal clock of synthesis does not see.
+set_clock_uncertainty -setup 35 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
+
+# PORT TIMING
+# Every port has its own minimum and maximum delay. The maximum leaves the
+# block 70 % of the period on each side. The minimum is the hold margin that
+# a neighbouring flop-to-port path is assumed to give.
+set input_max_delay  [expr {0.30 * $clock_period}]
+set input_min_delay  [expr {0.05 * $clock_period}]
+set output_max_delay [expr {0.30 * $clock_period}]
+set output_min_delay [expr {-0.05 * $clock_period}]
+
+set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
+
+set_input_delay -max $input_max_delay -clock clk $data_inputs
+set_input_delay -min $input_min_delay -clock clk $data_inputs
+set_output_delay -max $output_max_delay -clock clk [all_outputs]
+set_output_delay -min $output_min_delay -clock clk [all_outputs]
+
+set_input_delay -max $input_max_delay -clock clk [get_ports rst_n]
+set_input_delay -min $input_min_delay -clock clk [get_ports rst_n]
+
+# PORT ELECTRICAL
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# EXCEPTIONS
+# rst_n asserts asynchronously and is released through the two-flop reset
+# synchronizer, so no path from the port is a timed path.
+set_false_path -from [get_ports rst_n]
