@@ -23,7 +23,7 @@ module ajk_clu_exchange #(
 
     output wire                  xchg_valid_x0,
     output wire                  xchg_word_x0,
-    output wire [LANES*10-1:0]   xchg_l2_x1,       // L2 of the partner, c1 layout of word x0 - 1 cycle
+    output wire [LANES*10-1:0]   xchg_l2_x1,       // L2 of the partner checks, c1 layout, a cycle after x0
     output wire [2*LANES*10-1:0] xchg_virtual,     // X per R2 word, c2 layout
     output wire                  xchg_busy
 );

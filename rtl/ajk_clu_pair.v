@@ -162,8 +162,9 @@ module ajk_clu_pair #(
 
     // PAIR MESSAGES
     // Both pair messages are formed as max*(0, -(v + W)) - max*(-W, -v), where v is
-    // vb for slot 1a and va for slot 1b. Shifting both max* operands by the message's
-    // own input removes the final subtraction and is exact in these widths.
+    // vb for slot 1a and va for slot 1b. max* moves with a common offset of its
+    // operands, so this equals the message with the final subtraction of its own
+    // input, exactly, and saves that subtraction.
     reg                pair_valid_x1;
     reg                pair_word_x1;
     reg                pair_valid_x2;
