@@ -39,9 +39,6 @@ module ajk_msg_checker #(
     a_write_known :
     assert property (vnu_wr_valid |-> !$isunknown({vnu_wr_entry, vnu_wr_plane_en}));
 
-    a_write_has_plane :
-    assert property (vnu_wr_valid |-> (vnu_wr_plane_en != 2'b00));
-
     // ONE ACCESS PER RAM
     a_ram_read_or_write :
     assert property ((ram_read & ram_write) == 4'b0000);

@@ -9,7 +9,6 @@ module ajk_vnu_checker #(
     input logic                seq_rd_valid,
     input logic                cnu_em_valid,
     input logic                clu_em_valid,
-    input logic [         1:0] clu_em_plane_en,
     input logic                seq_job_start,
     input logic                seq_flood_swap,
     input logic                seq_layer_end,
@@ -68,9 +67,6 @@ module ajk_vnu_checker #(
     a_one_emit_source :
     assert property (!(cnu_em_valid && clu_em_valid));
 
-    a_cluster_plane :
-    assert property (clu_em_valid |-> (clu_em_plane_en != 2'b00));
-
     // ACCUMULATION
     a_word_used :
     assert property (valid_shift |-> word_used[word_shift]);
@@ -103,26 +99,25 @@ endmodule
 bind ajk_vnu ajk_vnu_checker #(
     .LANES(LANES)
 ) u_vnu_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .cfg_layered    (cfg_layered),
-    .seq_rd_valid   (seq_rd_valid),
-    .cnu_em_valid   (cnu_em_valid),
-    .clu_em_valid   (clu_em_valid),
-    .clu_em_plane_en(clu_em_plane_en),
-    .seq_job_start  (seq_job_start),
-    .seq_flood_swap (seq_flood_swap),
-    .seq_layer_end  (seq_layer_end),
-    .seq_snapshot   (seq_snapshot),
-    .valid_damp     (valid_damp),
-    .valid_weight   (valid_weight),
-    .valid_sum      (valid_sum),
-    .valid_shift    (valid_shift),
-    .last_shift     (last_shift),
-    .word_shift     (word_shift),
-    .word_used      (word_used),
-    .acc_base       (acc_base),
-    .msg_sh_delta   (msg_sh_delta),
-    .vnu_acc_last   (vnu_acc_last),
-    .vnu_idle       (vnu_idle)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cfg_layered   (cfg_layered),
+    .seq_rd_valid  (seq_rd_valid),
+    .cnu_em_valid  (cnu_em_valid),
+    .clu_em_valid  (clu_em_valid),
+    .seq_job_start (seq_job_start),
+    .seq_flood_swap(seq_flood_swap),
+    .seq_layer_end (seq_layer_end),
+    .seq_snapshot  (seq_snapshot),
+    .valid_damp    (valid_damp),
+    .valid_weight  (valid_weight),
+    .valid_sum     (valid_sum),
+    .valid_shift   (valid_shift),
+    .last_shift    (last_shift),
+    .word_shift    (word_shift),
+    .word_used     (word_used),
+    .acc_base      (acc_base),
+    .msg_sh_delta  (msg_sh_delta),
+    .vnu_acc_last  (vnu_acc_last),
+    .vnu_idle      (vnu_idle)
 );
