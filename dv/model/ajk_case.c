@@ -66,12 +66,8 @@ bad:
 }
 
 int ajk_case_apply(const ajk_case_t *c, ajk_model_t *m) {
-  int code = 0;
-  for (int i = 0; i < c->writes; i++) {
-    ajk_model_reg_write(m, c->write_addr[i], c->write_data[i], 0xF, 1);
-    if (c->write_addr[i] == 0x004 && (c->write_data[i] & 1u)) code = (int)m->regs.error;
-  }
-  return code;
+  for (int i = 0; i < c->writes; i++) ajk_model_reg_write(m, c->write_addr[i], c->write_data[i], 0xF, 1);
+  return m->enabled ? 0 : ajk_model_commit(m);
 }
 
 int ajk_case_logical_failure(const ajk_case_t *c, const uint8_t *error, const uint8_t *correction) {

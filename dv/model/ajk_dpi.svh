@@ -89,8 +89,9 @@ import "DPI-C" function int ajk_dpi_osc_count(input int column);
 import "DPI-C" function int ajk_dpi_logical_failure();
 
 // CASE FILES
-// Reads a case file and replays its register writes into the model. Returns
-// the commit code of its last CTRL write, or -1 when the file does not parse.
+// Reads a case file, replays its register writes into the model and commits.
+// Returns the commit code, or -1 when the file does not parse. The writes do
+// not include CTRL, so a testbench replays them and then sets ENABLE.
 import "DPI-C" function int ajk_dpi_load_case(input string path);
 import "DPI-C" function int ajk_dpi_case_writes();
 import "DPI-C" function int unsigned ajk_dpi_case_write_addr(input int index);

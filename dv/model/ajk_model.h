@@ -196,8 +196,8 @@ typedef struct {
 
 /* Parse a case file; returns 0, or -1 with a message on stderr. */
 int ajk_case_load(const char *path, ajk_case_t *c);
-/* Replay the register writes of a case into an idle model; returns the
- * commit code of its last CTRL write, or 0 without one. */
+/* Replay the register writes of a case into an idle model and commit;
+ * returns the commit code. */
 int ajk_case_apply(const ajk_case_t *c, ajk_model_t *m);
 /* 1 when correction + error anticommutes with some logical operator. */
 int ajk_case_logical_failure(const ajk_case_t *c, const uint8_t *error, const uint8_t *correction);

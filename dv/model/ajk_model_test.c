@@ -1,3 +1,4 @@
+#include <dirent.h>
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -521,7 +522,80 @@ static void test_abort(void) {
   EXPECT_EQ("abort at converged check converged", cut.converged, 1);
 }
 
-int main(void) {
+/* CASE FILES: commit codes, and both models on easy syndromes */
+
+#define MAX_CASES 256
+#define MAX_NAME  256
+
+static int case_name_cmp(const void *a, const void *b) { return strcmp((const char *)a, (const char *)b); }
+
+static void test_case(const char *dir, const char *file) {
+  static ajk_case_t c;
+  static ajk_model_t m;
+  static ajk_result_t fixed, real;
+  char path[1024], name[256];
+  uint8_t error[AJK_M_MAX_COLUMNS], syndrome[AJK_M_MAX_CHECKS];
+
+  snprintf(path, sizeof(path), "%s/%s", dir, file);
+  snprintf(name, sizeof(name), "%s parses", file);
+  EXPECT_EQ(name, ajk_case_load(path, &c), 0);
+  ajk_model_init(&m, AJK_M_LANES_DEFAULT, 1, 1);
+  for (int g = 0; g < AJK_M_MAX_COLS; g++)
+    if (c.prob[g] > 0.0) ajk_model_set_real_prior(&m, g, log((1.0 - c.prob[g]) / c.prob[g]));
+  int code = ajk_case_apply(&c, &m);
+  snprintf(name, sizeof(name), "%s commit", file);
+  EXPECT_EQ(name, code, c.expect_error);
+  if (code != 0 || c.expect_error != 0) return;
+  snprintf(name, sizeof(name), "%s columns", file);
+  EXPECT_EQ(name, m.cfg.columns, c.columns);
+
+  /* Zero syndrome */
+  memset(syndrome, 0, sizeof(syndrome));
+  ajk_model_decode(&m, syndrome, 1, AJK_MODE_FIXED, -1, &fixed);
+  snprintf(name, sizeof(name), "%s zero syndrome", file);
+  EXPECT_EQ(name, fixed.converged && fixed.iterations == 0, 1);
+
+  /* Single errors on columns spread over the code */
+  for (int n = 0; n < 6; n++) {
+    int column = (int)((long)n * c.columns / 6 + n * 7) % c.columns;
+    memset(error, 0, sizeof(error));
+    error[column] = 1;
+    ajk_model_syndrome(&m.cfg, error, syndrome);
+    ajk_model_decode(&m, syndrome, 2, AJK_MODE_FIXED, -1, &fixed);
+    ajk_model_decode(&m, syndrome, 2, AJK_MODE_DOUBLE, -1, &real);
+    int fixed_fail = !fixed.converged || ajk_case_logical_failure(&c, error, fixed.correction);
+    int real_fail = !real.converged || ajk_case_logical_failure(&c, error, real.correction);
+    snprintf(name, sizeof(name), "%s error on %d, models agree", file, column);
+    EXPECT_EQ(name, fixed_fail, real_fail);
+    if (strcmp(file, "gross_144.case") == 0 || strcmp(file, "cluster_one_type.case") == 0) {
+      snprintf(name, sizeof(name), "%s error on %d, corrected", file, column);
+      EXPECT_EQ(name, fixed_fail, 0);
+    }
+  }
+}
+
+static void test_cases(const char *dir) {
+  DIR *folder = opendir(dir);
+  struct dirent *entry;
+  static char names[MAX_CASES][MAX_NAME];
+  int count = 0;
+  if (folder == NULL) {
+    printf("FAIL cannot open case folder %s\n", dir);
+    failed++;
+    return;
+  }
+  while ((entry = readdir(folder)) != NULL && count < MAX_CASES) {
+    size_t length = strlen(entry->d_name);
+    if (length > 5 && length < MAX_NAME && strcmp(entry->d_name + length - 5, ".case") == 0)
+      memcpy(names[count++], entry->d_name, length + 1);
+  }
+  closedir(folder);
+  qsort(names, (size_t)count, sizeof(names[0]), case_name_cmp);
+  EXPECT_EQ("case files found", count > 0, 1);
+  for (int i = 0; i < count; i++) test_case(dir, names[i]);
+}
+
+int main(int argc, char **argv) {
   test_arithmetic();
   test_plain();
   test_cluster();
@@ -530,6 +604,7 @@ int main(void) {
   test_registers();
   test_decode();
   test_abort();
+  if (argc > 1) test_cases(argv[1]);
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }
