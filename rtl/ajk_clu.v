@@ -415,13 +415,15 @@ module ajk_clu #(
         end
     end
 
-    // A plane without a message is sent as zero, so that nothing undefined leaves the unit.
+    // A plane without a message goes out as zero, old message included. Its edge
+    // entry may never have been written, and its unknown value must not reach the
+    // damping arithmetic of the variable unit in simulation.
     always @(posedge clk) begin
         if (clu_emit_s2) begin
             clu_em_new0 <= clu_plane0_s2 ? plane0_msg : {MSG_W{1'b0}};
             clu_em_new1 <= clu_plane1_s2 ? role2_msg_s2 : {MSG_W{1'b0}};
-            clu_em_old0 <= clu_old0_s2;
-            clu_em_old1 <= clu_old1_s2;
+            clu_em_old0 <= clu_plane0_s2 ? clu_old0_s2 : {MSG_W{1'b0}};
+            clu_em_old1 <= clu_plane1_s2 ? clu_old1_s2 : {MSG_W{1'b0}};
         end
     end
 

@@ -548,9 +548,9 @@ module tb_clu;
                 if (clu_em_lane_rot !== e.lane_rot) report("lane rotation", e, 0, e.lane_rot, clu_em_lane_rot);
                 if (clu_em_pass_last !== e.pass_last) report("pass last", e, 0, e.pass_last, clu_em_pass_last);
                 for (int lane = 0; lane < LANES; lane++) begin
-                    if (clu_em_old0[lane*10+:10] !== e.old0[lane*10+:10])
+                    if (e.plane_en[0] && clu_em_old0[lane*10+:10] !== e.old0[lane*10+:10])
                         report("old0", e, lane, $signed(e.old0[lane*10+:10]), $signed(clu_em_old0[lane*10+:10]));
-                    if (clu_em_old1[lane*10+:10] !== e.old1[lane*10+:10])
+                    if (e.plane_en[1] && clu_em_old1[lane*10+:10] !== e.old1[lane*10+:10])
                         report("old1", e, lane, $signed(e.old1[lane*10+:10]), $signed(clu_em_old1[lane*10+:10]));
                     if (lane < lane_count) begin
                         if (e.plane_en[0] && clu_em_new0[lane*10+:10] !== e.new0[lane*10+:10])
