@@ -102,21 +102,12 @@ module ajk_vnu #(
     genvar word;
 
     // SATURATION
-    function [LLR_W-1:0] sat_damp;
-        input signed [DAMP_W-ALPHA_W-1:0] value;
+    function [LLR_W-1:0] sat_llr;
+        input signed [LLR_W+1:0] value;
         begin
-            if (value > LLR_POS) sat_damp = LLR_POS[LLR_W-1:0];
-            else if (value < LLR_NEG) sat_damp = LLR_NEG[LLR_W-1:0];
-            else sat_damp = value[LLR_W-1:0];
-        end
-    endfunction
-
-    function [LLR_W-1:0] sat_weight;
-        input signed [PROD_W-WEIGHT_W+1:0] value;
-        begin
-            if (value > LLR_POS) sat_weight = LLR_POS[LLR_W-1:0];
-            else if (value < LLR_NEG) sat_weight = LLR_NEG[LLR_W-1:0];
-            else sat_weight = value[LLR_W-1:0];
+            if (value > LLR_POS) sat_llr = LLR_POS[LLR_W-1:0];
+            else if (value < LLR_NEG) sat_llr = LLR_NEG[LLR_W-1:0];
+            else sat_llr = value[LLR_W-1:0];
         end
     endfunction
 
@@ -201,8 +192,8 @@ module ajk_vnu #(
             assign total1 = $signed({1'b0, alpha_new}) * new1 +
                             $signed({1'b0, cfg_damping}) * old1 + DAMP_HALF;
 
-            assign mu0_em[lane*LLR_W+:LLR_W] = sat_damp(total0[DAMP_W-1:ALPHA_W]);
-            assign mu1_em[lane*LLR_W+:LLR_W] = sat_damp(total1[DAMP_W-1:ALPHA_W]);
+            assign mu0_em[lane*LLR_W+:LLR_W] = sat_llr(total0[DAMP_W-1:ALPHA_W]);
+            assign mu1_em[lane*LLR_W+:LLR_W] = sat_llr(total1[DAMP_W-1:ALPHA_W]);
             assign unused_fraction = ^{total0[ALPHA_W-1:0], total1[ALPHA_W-1:0]};
         end
     endgenerate
@@ -275,13 +266,13 @@ module ajk_vnu #(
             assign product_old1 = $signed(weight_old1_damp) * old1 + PROD_HALF;
 
             assign weighted0_damp[lane*LLR_W+:LLR_W] =
-                sat_weight(product0[PROD_W-1:AJK_WEIGHT_FRAC]);
+                sat_llr(product0[PROD_W-1:AJK_WEIGHT_FRAC]);
             assign weighted1_damp[lane*LLR_W+:LLR_W] =
-                sat_weight(product1[PROD_W-1:AJK_WEIGHT_FRAC]);
+                sat_llr(product1[PROD_W-1:AJK_WEIGHT_FRAC]);
             assign weighted_old0_damp[lane*LLR_W+:LLR_W] =
-                sat_weight(product_old0[PROD_W-1:AJK_WEIGHT_FRAC]);
+                sat_llr(product_old0[PROD_W-1:AJK_WEIGHT_FRAC]);
             assign weighted_old1_damp[lane*LLR_W+:LLR_W] =
-                sat_weight(product_old1[PROD_W-1:AJK_WEIGHT_FRAC]);
+                sat_llr(product_old1[PROD_W-1:AJK_WEIGHT_FRAC]);
             assign unused_fraction = ^{product0[AJK_WEIGHT_FRAC-1:0], product1[AJK_WEIGHT_FRAC-1:0],
                                        product_old0[AJK_WEIGHT_FRAC-1:0],
                                        product_old1[AJK_WEIGHT_FRAC-1:0]};
