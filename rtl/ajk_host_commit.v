@@ -252,27 +252,28 @@ module ajk_host_commit #(
     wire [1:0] fetch_row1 = regs_type_row1[type_index_q*2+:2];
     wire [1:0] fetch_row2 = regs_type_row2[type_index_q*2+:2];
 
-    wire [SLOT_FIELD_W-1:0] pair_1a = tf_row1_fields_q[tf_1a_q*SLOT_FIELD_W+:SLOT_FIELD_W];
-    wire [SLOT_FIELD_W-1:0] pair_1b = tf_row1_fields_q[tf_1b_q*SLOT_FIELD_W+:SLOT_FIELD_W];
-    wire [SLOT_FIELD_W-1:0] pair_2a = tf_row2_fields_q[tf_2a_q*SLOT_FIELD_W+:SLOT_FIELD_W];
-    wire [SLOT_FIELD_W-1:0] pair_2b = tf_row2_fields_q[tf_2b_q*SLOT_FIELD_W+:SLOT_FIELD_W];
+    reg  [SLOT_FIELD_W-1:0] pair_1a_q;
+    reg  [SLOT_FIELD_W-1:0] pair_1b_q;
+    reg  [SLOT_FIELD_W-1:0] pair_2a_q;
+    reg  [SLOT_FIELD_W-1:0] pair_2b_q;
 
-    wire [3:0] delta_x_a = sub_mod(pair_1a[6:3], pair_2a[6:3], regs_lift_l);
-    wire [3:0] delta_y_a = sub_mod(pair_1a[10:7], pair_2a[10:7], regs_lift_m);
-    wire [3:0] delta_x_b = sub_mod(pair_1b[6:3], pair_2b[6:3], regs_lift_l);
-    wire [3:0] delta_y_b = sub_mod(pair_1b[10:7], pair_2b[10:7], regs_lift_m);
+    wire [3:0] delta_x_a = sub_mod(pair_1a_q[6:3], pair_2a_q[6:3], regs_lift_l);
+    wire [3:0] delta_y_a = sub_mod(pair_1a_q[10:7], pair_2a_q[10:7], regs_lift_m);
+    wire [3:0] delta_x_b = sub_mod(pair_1b_q[6:3], pair_2b_q[6:3], regs_lift_l);
+    wire [3:0] delta_y_b = sub_mod(pair_1b_q[10:7], pair_2b_q[10:7], regs_lift_m);
 
     wire type_slots_good = tf_rows_used_q &&
         ({1'b0, tf_1a_q} < tf_weight1_q) && ({1'b0, tf_1b_q} < tf_weight1_q) &&
         ({1'b0, tf_2a_q} < tf_weight2_q) && ({1'b0, tf_2b_q} < tf_weight2_q) &&
         (tf_1a_q != tf_1b_q) && (tf_2a_q != tf_2b_q) &&
-        (pair_1a[2:0] == pair_2a[2:0]) && (pair_1b[2:0] == pair_2b[2:0]) &&
+        (pair_1a_q[2:0] == pair_2a_q[2:0]) && (pair_1b_q[2:0] == pair_2b_q[2:0]) &&
         (delta_x_a == delta_x_b) && (delta_y_a == delta_y_b) &&
         ((tf_row1_q != tf_row2_q) || (delta_x_a != 4'd0) || (delta_y_a != 4'd0));
     wire type_slots_bad = tf_used_q && !type_slots_good;
 
-    wire       xchg_word_off = cfg_fold2 && delta_x_a[0];
-    wire [3:0] xchg_quotient = cfg_fold2 ? {1'b0, delta_x_a[3:1]} : delta_x_a;
+    wire       xchg_word_off = cfg_fold2 && delta_x_q[0];
+    wire [3:0] xchg_quotient = cfg_fold2 ? {1'b0, delta_x_q[3:1]} : delta_x_q;
+    wire       xchg_load     = (state_q == CMT_TYPE_SHARE) && (share_k1_q == 3'd0);
     wire [6:0] xchg_group    = {3'd0, xchg_quotient} * {3'd0, regs_lift_m};
 
     // repeat against every earlier type
@@ -296,7 +297,8 @@ module ajk_host_commit #(
     wire type_repeat_bad = tf_used_q && (|repeat_hit);
 
     // shared columns of the two checks, one slot of R1 against every slot of R2
-    wire [SLOT_FIELD_W-1:0] share_f1   = tf_row1_fields_q[share_k1_q*SLOT_FIELD_W+:SLOT_FIELD_W];
+    // (the slots of R1 shift down one a cycle, so slot k1 is always at the bottom)
+    wire [SLOT_FIELD_W-1:0] share_f1   = tf_row1_fields_q[SLOT_FIELD_W-1:0];
     wire                    share_used1 = ({1'b0, share_k1_q} < tf_weight1_q);
     reg  [AJK_MAX_SLOTS-1:0] share_hit;
     reg  [SLOT_FIELD_W-1:0]  share_f2;
@@ -438,6 +440,10 @@ module ajk_host_commit #(
             tf_weight1_q        <= 4'd0;
             tf_weight2_q        <= 4'd0;
             tf_rows_used_q      <= 1'b0;
+            pair_1a_q             <= {SLOT_FIELD_W{1'b0}};
+            pair_1b_q             <= {SLOT_FIELD_W{1'b0}};
+            pair_2a_q             <= {SLOT_FIELD_W{1'b0}};
+            pair_2b_q             <= {SLOT_FIELD_W{1'b0}};
             delta_x_q           <= 4'd0;
             delta_y_q           <= 4'd0;
             named_q             <= {AJK_MAX_BLOCK_ROWS{1'b0}};
@@ -521,6 +527,10 @@ module ajk_host_commit #(
                 tf_weight2_q     <= regs_row_weight[tf_row2_q*4+:4];
                 tf_rows_used_q   <= ({1'b0, tf_row1_q} < regs_block_rows) &&
                                     ({1'b0, tf_row2_q} < regs_block_rows);
+                pair_1a_q          <= slot_fields[{tf_row1_q, tf_1a_q}*SLOT_FIELD_W+:SLOT_FIELD_W];
+                pair_1b_q          <= slot_fields[{tf_row1_q, tf_1b_q}*SLOT_FIELD_W+:SLOT_FIELD_W];
+                pair_2a_q          <= slot_fields[{tf_row2_q, tf_2a_q}*SLOT_FIELD_W+:SLOT_FIELD_W];
+                pair_2b_q          <= slot_fields[{tf_row2_q, tf_2b_q}*SLOT_FIELD_W+:SLOT_FIELD_W];
             end
 
             // type check
@@ -534,8 +544,9 @@ module ajk_host_commit #(
                     named_q[tf_row2_q] <= 1'b1;
                 end
             end
-            if ((state_q == CMT_TYPE_SHARE) && type_share_bad) begin
-                fail_q[AJK_ERR_TYPE_SHARE] <= 1'b1;
+            if (state_q == CMT_TYPE_SHARE) begin
+                if (type_share_bad) fail_q[AJK_ERR_TYPE_SHARE] <= 1'b1;
+                tf_row1_fields_q <= {{SLOT_FIELD_W{1'b0}}, tf_row1_fields_q[ROW_FIELDS_W-1:SLOT_FIELD_W]};
             end
 
             // storage, type count and the reported code
@@ -630,11 +641,11 @@ module ajk_host_commit #(
                 cfg_slot_group_rot <= {slot_b_group, cfg_slot_group_rot[32*7-1:7]};
             end
 
-            // exchange shifts
-            if (state_q == CMT_TYPE_CHECK) begin
+            // exchange shifts, from the offset registered in the check step
+            if (xchg_load) begin
                 cfg_type_xchg_word_off  <= {xchg_word_off, cfg_type_xchg_word_off[15:1]};
                 cfg_type_xchg_group_rot <= {xchg_group, cfg_type_xchg_group_rot[16*7-1:7]};
-                cfg_type_xchg_lane_rot  <= {delta_y_a, cfg_type_xchg_lane_rot[16*4-1:4]};
+                cfg_type_xchg_lane_rot  <= {delta_y_q, cfg_type_xchg_lane_rot[16*4-1:4]};
             end
 
             // plain rows

@@ -147,8 +147,9 @@ module ajk_host_regs #(
     // WRITE CHANNEL
     reg  [1:0]  wr_state_q;
     reg         wr_ready_q;
-    reg  [11:0] wr_addr_q;
+    reg  [4:0]  wr_word_q;   // register index, address bits 6:2
     reg  [WR_DATA_W-1:0] wr_data_q;
+    reg  [3:0]  wr_select_q;
     reg  [3:0]  wr_strb_q;
     reg         wr_bvalid_q;
     reg  [1:0]  wr_bresp_q;
@@ -165,38 +166,46 @@ module ajk_host_regs #(
         end
     end
 
+    // the address is decoded as it is captured, to keep the decode out of the write path
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            wr_select_q <= SEL_NONE;
+        end else if (wr_accept) begin
+            wr_select_q <= decode_select(s_axil_awaddr);
+        end
+    end
+
     always @(posedge clk) begin
         if (wr_accept) begin
-            wr_addr_q <= s_axil_awaddr;
+            wr_word_q <= s_axil_awaddr[6:2];
             wr_data_q <= s_axil_wdata[WR_DATA_W-1:0];
             wr_strb_q <= s_axil_wstrb;
         end
     end
 
     // write rules
-    wire [3:0] wr_select       = decode_select(wr_addr_q);
     wire       wr_strb_full    = (wr_strb_q == 4'hF);
-    wire       wr_sel_cluster  = (wr_select == SEL_TYPES) || (wr_select == SEL_TYPE) ||
-                                 (wr_select == SEL_WEIGHT);
-    wire       wr_sel_cfg      = (wr_select == SEL_GEOMETRY) || (wr_select == SEL_DECODE) ||
-                                 (wr_select == SEL_ROW) || (wr_select == SEL_PRIOR) ||
-                                 (wr_select == SEL_SLOT) || (HAS_CLUSTER && wr_sel_cluster);
-    wire       wr_sel_readonly = (wr_select == SEL_NONE) || (wr_select == SEL_ID) ||
-                                 (wr_select == SEL_STATUS);
+    wire       wr_sel_cluster  = (wr_select_q == SEL_TYPES) || (wr_select_q == SEL_TYPE) ||
+                                 (wr_select_q == SEL_WEIGHT);
+    wire       wr_sel_cfg      = (wr_select_q == SEL_GEOMETRY) || (wr_select_q == SEL_DECODE) ||
+                                 (wr_select_q == SEL_ROW) || (wr_select_q == SEL_PRIOR) ||
+                                 (wr_select_q == SEL_SLOT) || (HAS_CLUSTER && wr_sel_cluster);
+    wire       wr_sel_readonly = (wr_select_q == SEL_NONE) || (wr_select_q == SEL_ID) ||
+                                 (wr_select_q == SEL_STATUS);
     wire       wr_cfg_open     = !enable_q && host_idle;
-    wire       wr_enable_rise  = (wr_select == SEL_CTRL) && wr_data_q[AJK_CTRL_ENABLE] && !enable_q;
+    wire       wr_enable_rise  = (wr_select_q == SEL_CTRL) && wr_data_q[AJK_CTRL_ENABLE] && !enable_q;
     wire       wr_reject       = !wr_strb_full || wr_sel_readonly ||
                                  (wr_sel_cfg && !wr_cfg_open) ||
                                  (wr_enable_rise && !host_idle);
     wire       wr_exec         = (wr_state_q == WR_EXEC);
     wire       wr_cfg_write    = wr_exec && !wr_reject && wr_sel_cfg;
-    wire       wr_ctrl_write   = wr_exec && !wr_reject && (wr_select == SEL_CTRL);
+    wire       wr_ctrl_write   = wr_exec && !wr_reject && (wr_select_q == SEL_CTRL);
     wire       wr_commit       = wr_ctrl_write && wr_enable_rise;
 
-    wire [1:0] wr_row   = wr_addr_q[3:2];
-    wire [2:0] wr_col   = wr_addr_q[4:2];
-    wire [4:0] wr_slot  = wr_addr_q[6:2];
-    wire [3:0] wr_type  = wr_addr_q[6:3];
+    wire [1:0] wr_row   = wr_word_q[1:0];
+    wire [2:0] wr_col   = wr_word_q[2:0];
+    wire [4:0] wr_slot  = wr_word_q;
+    wire [3:0] wr_type  = wr_word_q[4:1];
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -283,7 +292,7 @@ module ajk_host_regs #(
                 weight_q[index] <= {WEIGHT_FIELD_W{1'b0}};
             end
         end else if (wr_cfg_write) begin
-            case (wr_select)
+            case (wr_select_q)
                 SEL_GEOMETRY: begin
                     lift_l_q     <= wr_data_q[AJK_GEO_L_LSB+:4];
                     lift_m_q     <= wr_data_q[AJK_GEO_M_LSB+:4];
@@ -339,17 +348,17 @@ module ajk_host_regs #(
     // READ CHANNEL
     reg  [1:0]  rd_state_q;
     reg         rd_ready_q;
-    reg  [11:0] rd_addr_q;
+    reg  [4:0]  rd_word_q;
     reg         rd_rvalid_q;
     reg  [31:0] rd_rdata_q;
     reg  [1:0]  rd_rresp_q;
     reg  [31:0] rd_data;
 
-    wire [3:0] rd_select = decode_select(rd_addr_q);
-    wire [1:0] rd_row    = rd_addr_q[3:2];
-    wire [2:0] rd_col    = rd_addr_q[4:2];
-    wire [4:0] rd_slot   = rd_addr_q[6:2];
-    wire [3:0] rd_type   = rd_addr_q[6:3];
+    reg  [3:0]  rd_select_q;
+    wire [1:0] rd_row    = rd_word_q[1:0];
+    wire [2:0] rd_col    = rd_word_q[2:0];
+    wire [4:0] rd_slot   = rd_word_q;
+    wire [3:0] rd_type   = rd_word_q[4:1];
 
     wire [SLOT_FIELD_W-1:0]   rd_slot_field   = slot_q[rd_slot];
     wire [TYPE_FIELD_W-1:0]   rd_type_field   = type_q[rd_type];
@@ -357,7 +366,7 @@ module ajk_host_regs #(
 
     always @(*) begin
         rd_data = 32'd0;
-        case (rd_select)
+        case (rd_select_q)
             SEL_ID: begin
                 rd_data[7:0]   = LANES[7:0];
                 rd_data[8]     = (CLUSTER_ENABLE != 0);
@@ -433,7 +442,7 @@ module ajk_host_regs #(
                     rd_state_q  <= RD_RESP;
                     rd_rvalid_q <= 1'b1;
                     rd_rdata_q  <= rd_data;
-                    rd_rresp_q  <= (rd_select == SEL_NONE) ? RESP_SLVERR : RESP_OKAY;
+                    rd_rresp_q  <= (rd_select_q == SEL_NONE) ? RESP_SLVERR : RESP_OKAY;
                 end
                 default: begin
                     if (s_axil_rready) begin
@@ -445,8 +454,16 @@ module ajk_host_regs #(
         end
     end
 
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            rd_select_q <= SEL_NONE;
+        end else if (rd_ready_q) begin
+            rd_select_q <= decode_select(s_axil_araddr);
+        end
+    end
+
     always @(posedge clk) begin
-        if (rd_ready_q) rd_addr_q <= s_axil_araddr;
+        if (rd_ready_q) rd_word_q <= s_axil_araddr[6:2];
     end
 
     // OUTPUTS
