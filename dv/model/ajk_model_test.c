@@ -492,6 +492,47 @@ static void test_decode(void) {
   EXPECT_EQ("packet error correction", res.res_beat[1], 0);
 }
 
+/* Two plain checks on the same two columns, lift 1: the layered schedule
+ * reads each layer's update, flooding does not. Syndrome (1, 0) lies outside
+ * the image, so the decode runs to the cap. */
+static void test_schedules(void) {
+  static ajk_model_t m;
+  static ajk_result_t res;
+  uint8_t syndrome[AJK_M_MAX_CHECKS] = {1, 0};
+  slot_t both[] = {{0, 0, 0}, {1, 0, 0}};
+  static const int layered_post[3][2] = {{10, -4}, {0, 0}, {0, 0}};
+  static const int flooding_post[3][2] = {{10, -4}, {10, -4}, {-10, 4}};
+  char name[64];
+
+  for (int layered = 0; layered < 2; layered++) {
+    setup(&m, 1, 1, 2, 2);
+    set_row(&m, 0, 2, both);
+    set_row(&m, 1, 2, both);
+    ajk_model_reg_write(&m, 0x010, 20u | (uint32_t)layered << 16, 0xF, 1);
+    ajk_model_reg_write(&m, 0x040, 10, 0xF, 1);
+    ajk_model_reg_write(&m, 0x044, (uint32_t)-4 & 0x3FFu, 0xF, 1);
+    EXPECT_EQ("schedule commit", commit(&m), 0);
+    for (int t = 0; t <= 2; t++) {
+      ajk_model_decode(&m, syndrome, 0, AJK_MODE_FIXED, t, &res);
+      for (int c = 0; c < 2; c++) {
+        snprintf(name, sizeof(name), "%s posterior t=%d column %d", layered ? "layered" : "flooding", t, c);
+        EXPECT_EQ(name, res.posterior[c], layered ? layered_post[t][c] : flooding_post[t][c]);
+      }
+    }
+    ajk_model_decode(&m, syndrome, 0, AJK_MODE_FIXED, -1, &res);
+    EXPECT_EQ(layered ? "layered cap" : "flooding cap", res.iterations, 20);
+    EXPECT_EQ(layered ? "layered residual" : "flooding residual", res.residual, 1);
+  }
+
+  /* Oscillation counts: flooding column 0 flips at t = 2 only */
+  ajk_model_reg_write(&m, 0x004, 0, 0xF, 1);
+  ajk_model_reg_write(&m, 0x010, 20, 0xF, 1);
+  commit(&m);
+  ajk_model_decode(&m, syndrome, 0, AJK_MODE_FIXED, 2, &res);
+  EXPECT_EQ("oscillation count t=2", res.osc[0], 1);
+  EXPECT_EQ("soft field t=2", res.soft_beat[0] & 0xFFFFu, 0x1000u | (0xFFFu & (uint32_t)-10));
+}
+
 /* An abort at estimate t reports the state of the uninterrupted decode at t */
 static void test_abort(void) {
   static ajk_model_t m;
@@ -604,6 +645,7 @@ int main(int argc, char **argv) {
   test_registers();
   test_decode();
   test_abort();
+  test_schedules();
   if (argc > 1) test_cases(argv[1]);
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;

@@ -6,6 +6,7 @@ MODEL_CFLAGS  := -std=c99 -O2 -Wall -Wextra -Werror -I$(MODEL_DIR)
 MODEL_SRCS    := $(MODEL_DIR)/ajk_model.c $(MODEL_DIR)/ajk_model_float.c $(MODEL_DIR)/ajk_case.c
 MODEL_HDRS    := $(MODEL_DIR)/ajk_model.h
 CASES_DIR     := dv/tests/cases
+ACC_TRIALS    ?= 10000
 
 .PHONY: model-test model-accuracy cases-check
 
@@ -24,7 +25,7 @@ $(MODEL_BUILD)/accuracy: $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/accuracy.c
 	$(CC) $(MODEL_CFLAGS) $(MODEL_SRCS) $(MODEL_DIR)/accuracy.c -lm -o $@
 
 model-accuracy: $(MODEL_BUILD)/accuracy
-	$< $(CASES_DIR)
+	$< $(CASES_DIR) $(ACC_TRIALS)
 
 # Regenerates the cases into a scratch folder and compares them with the committed ones.
 cases-check:
