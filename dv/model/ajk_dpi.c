@@ -61,16 +61,16 @@ int ajk_dpi_commit(void) {
   return ajk_model_commit(&model);
 }
 int ajk_dpi_enabled(void) { return model.enabled; }
-int ajk_dpi_columns(void) { return model.enabled ? model.cfg.columns : 0; }
-int ajk_dpi_checks(void) { return model.enabled ? model.cfg.checks : 0; }
-int ajk_dpi_pass_count(void) { return model.enabled ? model.cfg.pass_count : 0; }
+int ajk_dpi_columns(void) { return model.committed ? model.cfg.columns : 0; }
+int ajk_dpi_checks(void) { return model.committed ? model.cfg.checks : 0; }
+int ajk_dpi_pass_count(void) { return model.committed ? model.cfg.pass_count : 0; }
 
 int ajk_dpi_pass_kind(int pass) {
-  return model.enabled && in_range(pass, model.cfg.pass_count) ? model.cfg.pass_kind[pass] : -1;
+  return model.committed && in_range(pass, model.cfg.pass_count) ? model.cfg.pass_kind[pass] : -1;
 }
 
 int ajk_dpi_pass_index(int pass) {
-  return model.enabled && in_range(pass, model.cfg.pass_count) ? model.cfg.pass_index[pass] : -1;
+  return model.committed && in_range(pass, model.cfg.pass_count) ? model.cfg.pass_index[pass] : -1;
 }
 
 /* SYNDROME AND ERROR */
@@ -109,7 +109,7 @@ void ajk_dpi_random_error(unsigned seed, unsigned ppm) {
 }
 
 void ajk_dpi_syndrome_of_error(void) {
-  if (!model.enabled) return;
+  if (!model.committed) return;
   memset(syndrome, 0, sizeof(syndrome));
   ajk_model_syndrome(&model.cfg, error, syndrome);
 }
@@ -194,7 +194,7 @@ void ajk_dpi_pass_set_old(int role, int position, int slot, int value) {
 }
 
 int ajk_dpi_pass_run(int pass) {
-  if (!model.enabled) return -1;
+  if (!model.committed) return -1;
   memcpy(pass_in.syndrome, syndrome, sizeof(pass_in.syndrome));
   return ajk_model_pass(&model.cfg, pass, &pass_in, &pass_out);
 }
@@ -218,7 +218,7 @@ int ajk_dpi_pass_cluster(int position, int which) {
 }
 
 int ajk_dpi_edge_column(int row, int position, int slot) {
-  if (!model.enabled || !in_range(row, model.cfg.block_rows) || !in_range(slot, model.cfg.row_weight[row]) ||
+  if (!model.committed || !in_range(row, model.cfg.block_rows) || !in_range(slot, model.cfg.row_weight[row]) ||
       !in_range(position, model.cfg.l * model.cfg.m))
     return -1;
   return ajk_model_edge_column(&model.cfg, row, position, slot);

@@ -128,6 +128,7 @@ int ajk_model_commit(ajk_model_t *m) {
     if (m->real_prior_set[c]) cfg.prior_real[c] = m->real_prior[c];
   m->cfg = cfg;
   m->enabled = 1;
+  m->committed = 1;
   m->regs.ctrl |= 1u;
   return 0;
 }
@@ -620,7 +621,7 @@ static void finish(const ajk_model_t *m, const int32_t *post, const uint8_t *har
 int ajk_model_decode(const ajk_model_t *m, const uint8_t *syndrome, int tag, int mode, int abort_at,
                      ajk_result_t *res) {
   const ajk_cfg_t *cfg = &m->cfg;
-  if (!m->enabled) return -1;
+  if (!m->committed) return -1;
   if (abort_at > cfg->iter_cap) return -1;
   memset(res, 0, sizeof(*res));
   res->tag = tag;

@@ -88,7 +88,8 @@ typedef struct {
   int soft_enable;
   ajk_regs_t regs;
   int enabled;                    /* CTRL.ENABLE */
-  ajk_cfg_t cfg;                  /* valid while enabled */
+  int committed;                  /* a commit has succeeded since init */
+  ajk_cfg_t cfg;                  /* the last committed configuration, also after ENABLE is cleared */
   int real_prior_set[AJK_M_MAX_COLS];
   double real_prior[AJK_M_MAX_COLS];
 } ajk_model_t;
@@ -168,8 +169,9 @@ int ajk_model_syndrome(const ajk_cfg_t *cfg, const uint8_t *error, uint8_t *synd
 /* DECODE */
 /* Decode one job. abort_at < 0 decodes to convergence or the cap. With
  * abort_at = t the job ends at the check of x̂(t) as a taken abort does,
- * unless an earlier or that same check converges. Returns 0, or -1 when no
- * configuration is committed or t is past the cap. */
+ * unless an earlier or that same check converges. Decodes with the last
+ * committed configuration whatever ENABLE is now. Returns 0, or -1 when
+ * nothing was committed or t is past the cap. */
 int ajk_model_decode(const ajk_model_t *m, const uint8_t *syndrome, int tag, int mode, int abort_at,
                      ajk_result_t *res);
 /* Result and soft record of a short (1) or long (2) packet. */

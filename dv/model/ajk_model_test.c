@@ -486,6 +486,12 @@ static void test_decode(void) {
   EXPECT_EQ("cap 0 residual", res.residual, 2);
   EXPECT_EQ("cap 0 converged", res.converged, 0);
 
+  /* Jobs already accepted decode with the committed configuration after ENABLE is cleared */
+  ajk_model_reg_write(&m, 0x004, 0, 0xF, 1);
+  ajk_model_reg_write(&m, 0x010, 7, 0xF, 1);
+  EXPECT_EQ("decode after disable", ajk_model_decode(&m, syndrome, 2, AJK_MODE_FIXED, -1, &res), 0);
+  EXPECT_EQ("decode after disable keeps cap", res.iterations, 0);
+
   /* Packet error result */
   ajk_model_packet_error(&m, 9, 2, &res);
   EXPECT_EQ("packet error status", res.res_beat[0], 0x809u);
