@@ -8,9 +8,9 @@ MODEL_HDRS    := $(MODEL_DIR)/ajk_model.h
 CASES_DIR     := dv/tests/cases
 ACC_TRIALS    ?= 10000
 
-.PHONY: model-test model-accuracy cases-check
+.PHONY: model-test model-crosscheck model-accuracy cases-check
 
-test: model-test
+test: model-test model-crosscheck
 
 $(MODEL_BUILD)/ajk_model_test: $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/ajk_model_test.c $(MODEL_DIR)/ajk_dpi.c
 	@mkdir -p $(MODEL_BUILD)
@@ -19,6 +19,15 @@ $(MODEL_BUILD)/ajk_model_test: $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/ajk_mode
 
 model-test: $(MODEL_BUILD)/ajk_model_test
 	$< $(CASES_DIR)
+
+# A second implementation in Python decodes every case in both schedules and
+# compares with the C model through the DPI functions.
+$(MODEL_BUILD)/libajk_model.so: $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/ajk_dpi.c
+	@mkdir -p $(MODEL_BUILD)
+	$(CC) $(MODEL_CFLAGS) -fPIC -shared $(MODEL_SRCS) $(MODEL_DIR)/ajk_dpi.c -lm -o $@
+
+model-crosscheck: $(MODEL_BUILD)/libajk_model.so
+	python3 $(MODEL_DIR)/crosscheck.py $< $(CASES_DIR) --errors 2
 
 $(MODEL_BUILD)/accuracy: $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/accuracy.c
 	@mkdir -p $(MODEL_BUILD)

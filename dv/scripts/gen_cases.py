@@ -464,7 +464,7 @@ def build_cases():
     code = bivariate_bicycle("cluster_12x12", 12, 12, a, b)
     types = find_types(code.slots(), 12, 12)[0]
     cases.append(Case("cluster_12x12_same_row", code, ["one same-row type on a lift that folds into two words"],
-                      types=types, weights=[(8, 16)], layered=True, seed=seed, prob=0.005))
+                      types=types, weights=[(8, 16)], layered=True, damping=2, seed=seed, prob=0.005))
 
     seed = "cluster-cross-row"
     h1, h2 = search_product(seed, 12, 6, (1, 1), (2, 2), (3, 2),
@@ -486,7 +486,7 @@ def build_cases():
     weights = [(int(rng.integers(4, 17)), int(rng.integers(4, 17))) for _ in range(12)]
     cases.append(Case("cluster_twelve_types", code,
                       ["two block rows of weight 8, four same-row and eight cross-row types"],
-                      types=same + cross, weights=weights, seed=seed))
+                      types=same + cross, weights=weights, damping=4, seed=seed))
 
     seed = "cluster-sixteen-types"
     h1, h2 = search_product(seed, 6, 6, (2, 2), (2, 2), (2, 2), lambda t, crowded: len(t) >= 16, distinct=False)
@@ -499,10 +499,10 @@ def build_cases():
                       ["sixteen types on four block rows, with weights drawn to exercise the arithmetic",
                        "some columns of H are alike, so a single error on one of them is a tie for BP",
                        "self-mirror types here keep unhalved weights on purpose"],
-                      types=found, weights=weights, seed=seed))
+                      types=found, weights=weights, damping=3, seed=seed))
     cases.append(Case("cluster_sixteen_saturating", code,
                       ["the same sixteen types with priors that saturate at 511"],
-                      types=found, weights=weights, seed=seed, prob=1e-40))
+                      types=found, weights=weights, damping=3, seed=seed, prob=1e-40))
     cases += commit_cases()
     return cases
 
