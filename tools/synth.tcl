@@ -79,6 +79,8 @@ synthesize
 # The sections below are what the summary reads, so their headers must stay.
 puts "=== SECTION results"
 report_results
+puts "=== SECTION estimate"
+report_estimate -path_count 4
 puts "=== SECTION worst_slack"
 puts "worst setup slack [worst_slack]"
 puts "=== SECTION paths"

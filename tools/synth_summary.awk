@@ -1,40 +1,60 @@
 # Reads the log of tools/synth.tcl, prints the summary and exits 1 on a missed clock or a missing section.
+# The gate is the slack of the layout estimate (report_estimate), which counts the buffers that layout
+# adds. The ideal-clock slack of report_checks is printed beside it; on large designs it is timed before
+# any repair and is far below what layout reaches.
+
+function number(text) { return text ~ /^-?[0-9]+(\.[0-9]+)?([eE][-+]?[0-9]+)?$/ }
 
 /^=== SECTION / { section = $3; seen[section] = 1; next }
 
 section == "results" && $1 == "cells" { cells = $2 }
+section == "results" && $1 == "registers" { registers = $2 }
 section == "results" && $1 == "area" { area = $2 }
-section == "worst_slack" && /^worst setup slack / { slack = $4 }
-section == "paths" && /^Endpoint / && endpoint == "" {
-    endpoint = $2
-    sub(/,$/, "", endpoint)
+
+section == "estimate" && /^Path from .* slack -?[0-9.]+$/ {
+    slack = $NF
+    text = $0
+    sub(/^Path from /, "", text)
+    sub(/: starts at .*$/, "", text)
+    if (estimate_paths == 0 || slack + 0 < estimate_slack + 0) {
+        estimate_slack = slack
+        estimate_path = text
+    }
+    estimate_paths++
 }
-section == "paths" && /^Startpoint / && startpoint == "" { startpoint = $2; sub(/,$/, "", startpoint) }
-/\[FLOW-040\]/ { estimate = $0; sub(/^.*\[FLOW-040\] /, "", estimate) }
+
+section == "worst_slack" && /^worst setup slack / { ideal_slack = $4 }
+section == "paths" && /^Endpoint / && ideal_end == "" { ideal_end = $2; sub(/,$/, "", ideal_end) }
+section == "paths" && /^Startpoint / && ideal_start == "" { ideal_start = $2; sub(/,$/, "", ideal_start) }
 
 END {
     status = 0
-    split("results worst_slack paths cells end", wanted, " ")
-    for (i = 1; i <= 5; i++) {
+    split("results estimate worst_slack paths cells end", wanted, " ")
+    for (i = 1; i <= 6; i++) {
         if (!(wanted[i] in seen)) {
             print "synth: report section " wanted[i] " is missing"
             status = 1
         }
     }
-    if (cells == "" || area == "" || slack == "" || endpoint == "" || startpoint == "") {
-        print "synth: a figure could not be read from the log"
+    if (!number(cells) || !number(area) || !number(registers)) {
+        print "synth: cell count or area could not be read"
         status = 1
     }
-    if (slack !~ /^-?[0-9.]+(e[-+]?[0-9]+)?$/ || slack + 0 >= 1e29) {
-        print "synth: no path was timed"
+    if (estimate_paths == 0 || !number(estimate_slack)) {
+        print "synth: no timed path in the layout estimate"
         status = 1
     }
-    print "worst setup slack:  " slack " ps"
-    print "worst path:         " startpoint " -> " endpoint
-    print "cells:              " cells
-    print "area:               " area " um2"
-    if (estimate != "") print "layout estimate:    " estimate
-    if (status == 0 && slack + 0 < 0) {
+    if (!number(ideal_slack) || ideal_slack + 0 >= 1e29 || ideal_start == "" || ideal_end == "") {
+        print "synth: no timed path in the ideal-clock timing"
+        status = 1
+    }
+    print "worst setup slack, layout estimate:   " estimate_slack " ps"
+    print "worst path, layout estimate:          " estimate_path
+    print "worst setup slack, ideal clock:       " ideal_slack " ps"
+    print "worst path, ideal clock:              " ideal_start " -> " ideal_end
+    print "cells:                                " cells " (" registers " registers)"
+    print "area:                                 " area " um2"
+    if (status == 0 && estimate_slack + 0 < 0) {
         print "synth: the clock is missed"
         status = 1
     }
