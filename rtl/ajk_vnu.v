@@ -361,27 +361,6 @@ module ajk_vnu #(
 
     assign vnu_sum_valid = valid_sum;
 
-    // SHIFT STAGE
-    // The message unit holds the rotated sum. Only the control travels here.
-    reg                valid_shift;
-    reg                last_shift;
-    reg [WORD_IDX-1:0] word_shift;
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            valid_shift <= 1'b0;
-        end else begin
-            valid_shift <= valid_sum;
-        end
-    end
-
-    always @(posedge clk) begin
-        if (valid_sum) begin
-            last_shift <= last_sum;
-            word_shift <= word_sum;
-        end
-    end
-
     // PRIORS
     // Word k belongs to block column k, or k / 2 when a block folds into two
     // words. Lanes past the lane count and words past the block columns hold 0.
@@ -434,19 +413,51 @@ module ajk_vnu #(
     assign view_lambda = seq_job_start ? {WORDS{1'b1}} :
         (~touched & {WORDS{seq_flood_swap}});
 
-    // ACCUMULATION
-    // The word is read, added to and written back in one cycle, so a beat on
-    // the same word in the next cycle sees the result without forwarding.
-    wire [WORD_W-1:0] acc_array0  = post_array[0][word_shift*WORD_W+:WORD_W];
-    wire [WORD_W-1:0] acc_array1  = post_array[1][word_shift*WORD_W+:WORD_W];
-    wire              acc_owner   = owner[word_shift];
-    wire [WORD_W-1:0] acc_current = acc_owner ? acc_array1 : acc_array0;
-    wire [WORD_W-1:0] acc_next    = acc_owner ? acc_array0 : acc_array1;
-    wire [WORD_W-1:0] acc_lambda  = lambda[word_shift*WORD_W+:WORD_W];
-    wire [WORD_W-1:0] acc_base;
-    wire [WORD_W-1:0] acc_result;
+    // BASE READ
+    // The word a beat adds to is read while the message unit shifts the sum.
+    // When the beat ahead accumulates into the same word in that cycle, its
+    // result is forwarded in place of the stale read.
+    wire [WORD_W-1:0] base_array0  = post_array[0][word_sum*WORD_W+:WORD_W];
+    wire [WORD_W-1:0] base_array1  = post_array[1][word_sum*WORD_W+:WORD_W];
+    wire              base_owner   = owner[word_sum];
+    wire [WORD_W-1:0] base_current = base_owner ? base_array1 : base_array0;
+    wire [WORD_W-1:0] base_next    = base_owner ? base_array0 : base_array1;
+    wire [WORD_W-1:0] base_lambda  = lambda[word_sum*WORD_W+:WORD_W];
+    wire [WORD_W-1:0] base_sum;
+    wire              forward_sum;
 
-    assign acc_base = touched[word_shift] ? acc_next : (cfg_layered ? acc_current : acc_lambda);
+    assign base_sum = touched[word_sum] ? base_next : (cfg_layered ? base_current : base_lambda);
+
+    // SHIFT STAGE
+    reg                valid_shift;
+    reg                last_shift;
+    reg [WORD_IDX-1:0] word_shift;
+    reg                forward_shift;
+    reg [WORD_W-1:0]   base_shift;
+    reg [WORD_W-1:0]   result_acc;  // last accumulated word
+
+    assign forward_sum = valid_shift && (word_shift == word_sum);
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            valid_shift <= 1'b0;
+        end else begin
+            valid_shift <= valid_sum;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (valid_sum) begin
+            last_shift    <= last_sum;
+            word_shift    <= word_sum;
+            forward_shift <= forward_sum;
+            base_shift    <= base_sum;
+        end
+    end
+
+    // ACCUMULATION
+    wire [WORD_W-1:0] acc_base = forward_shift ? result_acc : base_shift;
+    wire [WORD_W-1:0] acc_result;
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_acc
@@ -457,6 +468,12 @@ module ajk_vnu #(
                 base + {{(POST_W - DELTA_W) {delta[DELTA_W-1]}}, delta};
         end
     endgenerate
+
+    always @(posedge clk) begin
+        if (valid_shift) begin
+            result_acc <= acc_result;
+        end
+    end
 
     integer array_index;
     integer word_index;

@@ -71,8 +71,11 @@ module ajk_vnu_checker #(
     a_word_used :
     assert property (valid_shift |-> word_used[word_shift]);
 
+    // The base of a beat is read one cycle before its accumulation, and both
+    // must see the same owners and touched bits.
     a_no_pulse_on_accumulation :
-    assert property (valid_shift |-> !(seq_job_start || seq_flood_swap || seq_layer_end));
+    assert property ((valid_sum || valid_shift) |->
+                     !(seq_job_start || seq_flood_swap || seq_layer_end));
 
     a_one_pulse :
     assert property ($onehot0({seq_job_start, seq_flood_swap, seq_layer_end}));
