@@ -612,6 +612,13 @@ static void test_case(const char *dir, const char *file) {
     ajk_model_decode(&m, syndrome, 2, AJK_MODE_DOUBLE, -1, &real);
     int fixed_fail = !fixed.converged || ajk_case_logical_failure(&c, error, fixed.correction);
     int real_fail = !real.converged || ajk_case_logical_failure(&c, error, real.correction);
+    int widest = 0;
+    for (int col = 0; col < m.cfg.columns; col++) {
+      int magnitude = fixed.posterior[col] < 0 ? -fixed.posterior[col] : fixed.posterior[col];
+      if (magnitude > widest) widest = magnitude;
+    }
+    snprintf(name, sizeof(name), "%s error on %d, posterior within 17 bits", file, column);
+    EXPECT_EQ(name, widest <= 65535, 1);
     snprintf(name, sizeof(name), "%s error on %d, models agree", file, column);
     EXPECT_EQ(name, fixed_fail, real_fail);
     if (strcmp(file, "gross_144.case") == 0 || strcmp(file, "cluster_one_type.case") == 0) {

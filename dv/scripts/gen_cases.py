@@ -445,8 +445,9 @@ def build_cases():
     types = find_types(code.slots(), 12, 6)[0]
     assert len(types) == 2
     cases.append(Case("cluster_two_types", code,
-                      ["two same-row types overlap: column p + x^2 is b of cluster p and a of cluster p + x, "
-                       "and every column of block 0 is in clusters of both types"],
+                      ["two same-row types overlap. With the type of offset x, column p + x^2 of block 0 is b of "
+                       "cluster p and a of cluster p + x, and it is also a remaining column of clusters of the "
+                       "type of offset y"],
                       types=types, weights=[(8, 16), (8, 16)]))
 
     seed = "cluster-self-mirror"
