@@ -65,6 +65,10 @@ int ajk_dpi_columns(void) { return model.committed ? model.cfg.columns : 0; }
 int ajk_dpi_checks(void) { return model.committed ? model.cfg.checks : 0; }
 int ajk_dpi_pass_count(void) { return model.committed ? model.cfg.pass_count : 0; }
 
+int ajk_dpi_derived(int which, int index) {
+  return model.committed ? ajk_model_derived(&model.cfg, model.lanes, which, index) : -1;
+}
+
 int ajk_dpi_pass_kind(int pass) {
   return model.committed && in_range(pass, model.cfg.pass_count) ? model.cfg.pass_kind[pass] : -1;
 }

@@ -13,6 +13,22 @@ localparam int AJK_CLU_L2 = 1;
 localparam int AJK_CLU_P = 2;
 localparam int AJK_CLU_X = 3;
 localparam int AJK_CLU_V = 4;
+localparam int AJK_DER_FOLD2 = 0;
+localparam int AJK_DER_LANE_COUNT = 1;
+localparam int AJK_DER_COLUMNS = 2;
+localparam int AJK_DER_CHECKS = 3;
+localparam int AJK_DER_PLAIN_COUNT = 4;
+localparam int AJK_DER_ROW_PLAIN = 5;
+localparam int AJK_DER_SLOT_WORD_OFF = 6;
+localparam int AJK_DER_SLOT_GROUP_ROT = 7;
+localparam int AJK_DER_SLOT_LANE_ROT = 8;
+localparam int AJK_DER_XCHG_WORD_OFF = 9;
+localparam int AJK_DER_XCHG_GROUP_ROT = 10;
+localparam int AJK_DER_XCHG_LANE_ROT = 11;
+localparam int AJK_DER_LANE_J = 12;
+localparam int AJK_DER_PRIOR = 13;
+localparam int AJK_DER_WORD_OF = 14;
+localparam int AJK_DER_LANE_OF = 15;
 
 // BUILD AND REGISTERS
 // Build options of the block under test; also clears every register.
@@ -38,6 +54,13 @@ import "DPI-C" function int ajk_dpi_commit();
 import "DPI-C" function int ajk_dpi_enabled();
 import "DPI-C" function int ajk_dpi_columns();
 import "DPI-C" function int ajk_dpi_checks();
+// Derived configuration of the last commit (AJK_DER_*), -1 out of range. Slot
+// values are indexed by row * 8 + slot, exchange values by type, lanes by
+// lane, and AJK_DER_WORD_OF and AJK_DER_LANE_OF by position i * m + j.
+import "DPI-C" function int ajk_dpi_derived(
+  input int which,
+  input int index
+);
 import "DPI-C" function int ajk_dpi_pass_count();
 import "DPI-C" function int ajk_dpi_pass_kind(input int pass);
 import "DPI-C" function int ajk_dpi_pass_index(input int pass);

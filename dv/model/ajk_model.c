@@ -386,6 +386,51 @@ int ajk_model_validate(const ajk_regs_t *r, int lanes, int cluster_enable, ajk_c
   return 0;
 }
 
+/* DERIVED VALUES */
+
+/* Word offset, group rotation in lanes and lane rotation of a monomial x^a y^b. */
+static int shift_value(const ajk_cfg_t *cfg, int a, int b, int part) {
+  if (part == 0) return a % cfg->fold;
+  if (part == 1) return (a / cfg->fold) * cfg->m;
+  return b;
+}
+
+int ajk_model_derived(const ajk_cfg_t *cfg, int lanes, int which, int index) {
+  int row = index / AJK_M_MAX_SLOTS, slot = index % AJK_M_MAX_SLOTS;
+  int lm = cfg->l * cfg->m;
+  switch (which) {
+    case AJK_DER_FOLD2: return cfg->fold == 2;
+    case AJK_DER_LANE_COUNT: return cfg->lane_count;
+    case AJK_DER_COLUMNS: return cfg->columns;
+    case AJK_DER_CHECKS: return cfg->checks;
+    case AJK_DER_PLAIN_COUNT: {
+      int count = 0;
+      for (int r = 0; r < cfg->block_rows; r++) count += cfg->row_plain[r];
+      return count;
+    }
+    case AJK_DER_ROW_PLAIN: return index >= 0 && index < AJK_M_MAX_ROWS ? cfg->row_plain[index] : -1;
+    case AJK_DER_SLOT_WORD_OFF:
+    case AJK_DER_SLOT_GROUP_ROT:
+    case AJK_DER_SLOT_LANE_ROT:
+      if (index < 0 || row >= cfg->block_rows || slot >= cfg->row_weight[row]) return -1;
+      return shift_value(cfg, cfg->slot_x[row][slot], cfg->slot_y[row][slot], which - AJK_DER_SLOT_WORD_OFF);
+    case AJK_DER_XCHG_WORD_OFF:
+    case AJK_DER_XCHG_GROUP_ROT:
+    case AJK_DER_XCHG_LANE_ROT:
+      if (index < 0 || index >= cfg->type_count) return -1;
+      return shift_value(cfg, cfg->type_dx[index], cfg->type_dy[index], which - AJK_DER_XCHG_WORD_OFF);
+    case AJK_DER_LANE_J:
+      if (index < 0 || index >= lanes) return -1;
+      return index < cfg->lane_count ? index % cfg->m : -1;
+    case AJK_DER_PRIOR: return index >= 0 && index < AJK_M_MAX_COLS ? cfg->prior[index] : -1;
+    case AJK_DER_WORD_OF:
+      return index >= 0 && index < lm ? (index / cfg->m) % cfg->fold : -1;
+    case AJK_DER_LANE_OF:
+      return index >= 0 && index < lm ? ((index / cfg->m) / cfg->fold) * cfg->m + index % cfg->m : -1;
+    default: return -1;
+  }
+}
+
 /* CODE */
 
 int ajk_model_edge_column(const ajk_cfg_t *cfg, int row, int pos, int slot) {

@@ -42,6 +42,24 @@ extern "C" {
 #define AJK_CLU_V           4     /* sat10(P + L2), kept at c1 */
 #define AJK_CLU_VALUES      5
 
+/* DERIVED CONFIGURATION, ajk_model_derived(which, index) */
+#define AJK_DER_FOLD2           0   /* S = 2 */
+#define AJK_DER_LANE_COUNT      1   /* N = G * m */
+#define AJK_DER_COLUMNS         2
+#define AJK_DER_CHECKS          3
+#define AJK_DER_PLAIN_COUNT     4
+#define AJK_DER_ROW_PLAIN       5   /* index: block row */
+#define AJK_DER_SLOT_WORD_OFF   6   /* index: row * 8 + slot */
+#define AJK_DER_SLOT_GROUP_ROT  7   /* q * m, in lanes */
+#define AJK_DER_SLOT_LANE_ROT   8
+#define AJK_DER_XCHG_WORD_OFF   9   /* index: type */
+#define AJK_DER_XCHG_GROUP_ROT  10
+#define AJK_DER_XCHG_LANE_ROT   11
+#define AJK_DER_LANE_J          12  /* index: lane; -1 for a lane past N, whose value is not specified */
+#define AJK_DER_PRIOR           13  /* index: block column */
+#define AJK_DER_WORD_OF         14  /* index: position i * m + j within a block */
+#define AJK_DER_LANE_OF         15  /* index: position i * m + j within a block */
+
 /* Register file as the block holds it, with unused bits cleared. */
 typedef struct {
   uint32_t ctrl;
@@ -159,6 +177,9 @@ int ajk_model_commit(ajk_model_t *m);
 /* Real prior of a column group in nats for the double model. Without one the
  * double model uses PRIOR / 8. */
 void ajk_model_set_real_prior(ajk_model_t *m, int group, double llr);
+
+/* One value of the derived configuration, or -1 for an index out of range. */
+int ajk_model_derived(const ajk_cfg_t *cfg, int lanes, int which, int index);
 
 /* CODE */
 /* Column of check (row, pos) through slot k, natural index. */

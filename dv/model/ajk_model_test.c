@@ -167,6 +167,9 @@ static void test_cluster(void) {
   EXPECT_EQ("tiny cluster commit", commit(&m), 0);
   EXPECT_EQ("tiny cluster passes", m.cfg.pass_count, 1);
   EXPECT_EQ("tiny cluster delta", m.cfg.type_dx[0] + m.cfg.type_dy[0], 0);
+  EXPECT_EQ("tiny cluster slot 1 group rotation", ajk_model_derived(&m.cfg, 121, AJK_DER_SLOT_GROUP_ROT, 1), 1);
+  EXPECT_EQ("tiny cluster row 1 slot 2 lane rotation", ajk_model_derived(&m.cfg, 121, AJK_DER_SLOT_LANE_ROT, 10), 0);
+  EXPECT_EQ("tiny cluster plain rows", ajk_model_derived(&m.cfg, 121, AJK_DER_PLAIN_COUNT, 0), 0);
   memset(&in, 0, sizeof(in));
   in.post[0] = 12;  /* a */
   in.post[1] = -20; /* b */
@@ -266,6 +269,12 @@ static void test_commit(void) {
   set_row(&m, 0, 1, gross_like);
   EXPECT_EQ("lift 12x12", commit(&m), 0);
   EXPECT_EQ("lift 12x12 fold", m.cfg.fold, 2);
+  EXPECT_EQ("12x12 slot group rotation", ajk_model_derived(&m.cfg, 121, AJK_DER_SLOT_GROUP_ROT, 0), 0);
+  EXPECT_EQ("12x12 position (5, 7) word", ajk_model_derived(&m.cfg, 121, AJK_DER_WORD_OF, 5 * 12 + 7), 1);
+  EXPECT_EQ("12x12 position (5, 7) lane", ajk_model_derived(&m.cfg, 121, AJK_DER_LANE_OF, 5 * 12 + 7), 31);
+  EXPECT_EQ("12x12 lane count", ajk_model_derived(&m.cfg, 121, AJK_DER_LANE_COUNT, 0), 72);
+  EXPECT_EQ("12x12 unused lane", ajk_model_derived(&m.cfg, 121, AJK_DER_LANE_J, 72), -1);
+  EXPECT_EQ("12x12 lane 31 j", ajk_model_derived(&m.cfg, 121, AJK_DER_LANE_J, 31), 7);
   setup(&m, 11, 11, 1, 2);
   set_row(&m, 0, 1, gross_like);
   EXPECT_EQ("lift 11x11", commit(&m), 0);
