@@ -250,12 +250,12 @@ def bb_rank_k(l, m, a, b):
     return code_k(bivariate_bicycle("search", l, m, a, b))
 
 
-def search_bb(seed_name, l, m, accept, tries=20000, fixed_a=None):
+def search_bb(seed_name, l, m, accept, tries=20000):
     """First bivariate bicycle code (A, B of three terms) on a named seed whose
     cluster types pass accept and whose k is above zero."""
     rng = rng_for(seed_name)
     for _ in range(tries):
-        a = fixed_a if fixed_a else random_poly(rng, l, m, 3)
+        a = random_poly(rng, l, m, 3)
         b = random_poly(rng, l, m, 3)
         code = bivariate_bicycle("search", l, m, a, b)
         if not accept(*find_types(code.slots(), l, m)):
@@ -515,8 +515,7 @@ def raw_type(row1, row2, s1a, s1b, s2a, s2b, delta=(0, 0)):
 
 def raw_code(name, l, m, rows, cols, text):
     """A configuration given slot by slot, for commit tests."""
-    code = Code(name, l, m, [{} for _ in rows], [], cols, text)
-    return code
+    return Code(name, l, m, [{} for _ in rows], [], cols, text)
 
 
 def commit_cases():
