@@ -51,15 +51,8 @@ module ajk_seq_beat #(
     localparam integer GAP_W   = 4;
     localparam integer D_W     = 4;
 
-    // Cycles from the last emit beat of one cluster type to the first collect
-    // beat of the next. The cluster unit reads its prefix memory for the tail of
-    // an emit pass while the next collect pass would start writing it.
-    localparam integer CLU_TYPE_GAP = 8;
-
     localparam integer     EMIT_IDLE_CYCLES = AJK_CLU_EMIT_GAP - 1;
-    localparam integer     TYPE_IDLE_CYCLES = CLU_TYPE_GAP - 1;
     localparam [GAP_W-1:0] EMIT_IDLE        = EMIT_IDLE_CYCLES[GAP_W-1:0];
-    localparam [GAP_W-1:0] TYPE_IDLE        = TYPE_IDLE_CYCLES[GAP_W-1:0];
 
     // CURSOR
     reg                    beat_active_cur;
@@ -188,7 +181,6 @@ module ajk_seq_beat #(
         end else if (!kind_plain) begin
             next_row  = type_row1_next;
             next_type = type_next;
-            next_gap  = TYPE_IDLE;
         end
         if (cfg_layered) begin
             next_gap = {GAP_W{1'b0}};

@@ -295,6 +295,15 @@ module ajk_seq_checker #(
     a_swap_then_snapshot: assert property (@(posedge clk) disable iff (!rst_n)
         seq_flood_swap |=> seq_snapshot);
 
+    a_acc_after_drain_flag: assert property (@(posedge clk) disable iff (!rst_n)
+        vnu_acc_last |-> drain_wait);
+
+    a_acc_used_layered: assert property (@(posedge clk) disable iff (!rst_n)
+        vnu_acc_last && cfg_layered && !ended && !end_now |-> seq_layer_end);
+
+    a_acc_used_flooding: assert property (@(posedge clk) disable iff (!rst_n)
+        vnu_acc_last && !cfg_layered && !ended && !end_now |-> seq_flood_swap || chk_busy);
+
     a_no_beat_in_drain: assert property (@(posedge clk) disable iff (!rst_n)
         seq_rd_valid |-> !drain_wait);
 
@@ -334,8 +343,27 @@ module ajk_seq_checker #(
             cycle >= prev_start + 2 * prev_d);
 
     // ABORT
+    a_abort_pending_ends: assert property (@(posedge clk) disable iff (!rst_n)
+        out_chk_done && chk_busy && abort_pending |=> ended);
+
     a_aborted_decoded: assert property (@(posedge clk) disable iff (!rst_n)
         seq_done_valid && seq_done_aborted |-> seq_done_error == AJK_JOB_OK);
+
+    // COVERAGE
+    c_end_aborted: cover property (@(posedge clk) disable iff (!rst_n)
+        seq_done_valid && seq_done_aborted);
+
+    c_end_prior: cover property (@(posedge clk) disable iff (!rst_n)
+        seq_done_valid && seq_done_error == AJK_JOB_OK && seq_done_iter == 0);
+
+    c_swap_waits_check: cover property (@(posedge clk) disable iff (!rst_n)
+        vnu_acc_last && !cfg_layered && !seq_flood_swap && chk_busy);
+
+    c_end_drops_iteration: cover property (@(posedge clk) disable iff (!rst_n)
+        end_now && !cfg_layered && !ended && drain_wait);
+
+    c_emit_pass: cover property (@(posedge clk) disable iff (!rst_n)
+        seq_rd_valid && kind == AJK_KIND_EMIT && pass_last);
 
 endmodule
 
