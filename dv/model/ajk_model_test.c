@@ -597,7 +597,7 @@ static void test_case(const char *dir, const char *file) {
   EXPECT_EQ(name, ajk_case_load(path, &c), 0);
   ajk_model_init(&m, AJK_M_LANES_DEFAULT, 1, 1);
   for (int g = 0; g < AJK_M_MAX_COLS; g++)
-    if (c.prob[g] > 0.0) ajk_model_set_real_prior(&m, g, log((1.0 - c.prob[g]) / c.prob[g]));
+    if (c.prob[g] > 0.0 && c.prob[g] < 1.0) ajk_model_set_real_prior(&m, g, log((1.0 - c.prob[g]) / c.prob[g]));
   int code = ajk_case_apply(&c, &m);
   snprintf(name, sizeof(name), "%s commit", file);
   EXPECT_EQ(name, code, c.expect_error);
@@ -605,11 +605,13 @@ static void test_case(const char *dir, const char *file) {
   snprintf(name, sizeof(name), "%s columns", file);
   EXPECT_EQ(name, m.cfg.columns, c.columns);
 
-  /* Zero syndrome */
+  /* Zero syndrome, where every prior favours no error */
+  int positive = 1;
+  for (int g = 0; g < m.cfg.block_cols; g++) positive &= m.cfg.prior[g] > 0;
   memset(syndrome, 0, sizeof(syndrome));
   ajk_model_decode(&m, syndrome, 1, AJK_MODE_FIXED, -1, &fixed);
   snprintf(name, sizeof(name), "%s zero syndrome", file);
-  EXPECT_EQ(name, fixed.converged && fixed.iterations == 0, 1);
+  EXPECT_EQ(name, fixed.converged && fixed.iterations == 0, positive);
 
   /* Single errors on columns spread over the code */
   for (int n = 0; n < 6; n++) {

@@ -316,7 +316,7 @@ def prior_register(p):
 
 class Case:
     def __init__(self, name, code, notes, iter_cap=20, damping=0, layered=False, prob=0.01,
-                 types=(), weights=(), expect_error=0, seed=None):
+                 types=(), weights=(), expect_error=0, seed=None, priors=None):
         self.name = name
         self.code = code
         self.notes = notes
@@ -330,6 +330,12 @@ class Case:
         self.seed = seed
         self.geometry = None
         self.rows_override = None
+        self.priors = priors  # PRIOR register values per block column, in place of prob
+
+    def prior_values(self):
+        if self.priors:
+            return list(self.priors)
+        return [prior_register(self.prob)] * self.code.block_cols
 
     def writes(self):
         code = self.code
@@ -342,8 +348,8 @@ class Case:
             out.append((0x020 + 4 * r, len(slots)))
             for k, (c, a, b) in enumerate(slots):
                 out.append((0x100 + 0x20 * r + 4 * k, c | a << 4 | b << 8))
-        for c in range(cols):
-            out.append((0x040 + 4 * c, prior_register(self.prob) & 0x3FF))
+        for c, value in enumerate(self.prior_values()):
+            out.append((0x040 + 4 * c, value & 0x3FF))
         out.append((0x014, len(self.types)))
         for t, (ty, (w_rem, w_pair)) in enumerate(list(zip(self.types, self.weights))[:16]):
             out.append((0x200 + 8 * t, ty["row1"] | ty["row2"] << 2 | ty["s1a"] << 4 | ty["s1b"] << 8
@@ -361,9 +367,14 @@ class Case:
         lines.append("# lift %d x %d, %d block rows, %d block columns%s" % (
             code.l, code.m, len(code.hx), code.block_cols,
             ", the last %d are syndrome-error columns" % len(code.hx) if code.syndrome_cols else ""))
-        lines.append("# prior p = %g on every column (PRIOR = %d), ITER_CAP = %d, DAMPING = %d/16, %s" % (
-            self.prob, prior_register(self.prob), self.iter_cap, self.damping,
-            "layered" if self.layered else "flooding"))
+        if self.priors:
+            lines.append("# PRIOR per block column %s, ITER_CAP = %d, DAMPING = %d/16, %s" % (
+                ", ".join(str(v) for v in self.priors), self.iter_cap, self.damping,
+                "layered" if self.layered else "flooding"))
+        else:
+            lines.append("# prior p = %g on every column (PRIOR = %d), ITER_CAP = %d, DAMPING = %d/16, %s" % (
+                self.prob, prior_register(self.prob), self.iter_cap, self.damping,
+                "layered" if self.layered else "flooding"))
         for t, (ty, (w_rem, w_pair)) in enumerate(zip(self.types, self.weights)):
             lines.append("# type %d: rows %d and %d, slots 1a %d 1b %d 2a %d 2b %d, offset x^%d y^%d, "
                          "W_REM %d/16, W_PAIR %d/16%s" % (
@@ -379,7 +390,8 @@ class Case:
             lines.append("# n = %d, rank H_X = %d, rank H_Z = %d, k = %d" % (n, rank_x, rank_z, len(ops)))
             lines.append("columns %d" % (code.block_cols * size))
             lines.append("qubits %d" % (code.qubit_cols * size))
-            for c in range(code.block_cols):
+            # Without prob lines the double model takes PRIOR / 8
+            for c in range(code.block_cols if not self.priors else 0):
                 lines.append("prob %d %.17g" % (c, self.prob))
             for op in ops:
                 lines.append("logical " + " ".join(str(c) for c in op))
@@ -409,6 +421,14 @@ def build_cases():
     cases.append(Case("cluster_one_type", code,
                       ["the 4-cycles form exactly one same-row cluster type, which covers every check"],
                       types=types, weights=[(8, 16)], seed=seed))
+
+    extremes = bivariate_bicycle("gross", 12, 6, [(3, 0), (0, 1), (0, 2)], [(0, 3), (1, 0), (2, 0)])
+    extremes.definition = gross.definition
+    extremes.add_syndrome_columns()
+    cases.append(Case("prior_extremes", extremes,
+                      ["the gross code with the largest prior on the data columns of block 0, the register "
+                       "value -512 (used as -511) on block 1 and zero on the syndrome-error columns"],
+                      priors=[511, -512, 0]))
 
     # Lifts
     surface = lifted_product("lift1_surface", 1, 1, [[((0, 0),), ((0, 0),)]], [[((0, 0),), ((0, 0),)]],
