@@ -364,10 +364,10 @@ module ajk_vnu #(
     // PRIORS
     // Word k belongs to block column k, or k / 2 when a block folds into two
     // words. Lanes past the lane count and words past the block columns hold 0.
-    wire [LANES-1:0]     lane_used;
-    wire [WORDS-1:0]     word_used;
+    wire [LANES-1:0]        lane_used;
+    wire [WORDS-1:0]        word_used;
     wire [WORDS*POST_W-1:0] prior_value;
-    wire [ARRAY_W-1:0]   lambda;
+    wire [ARRAY_W-1:0]      lambda;
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_used
@@ -475,6 +475,7 @@ module ajk_vnu #(
         end
     end
 
+    // ARRAY WRITE
     integer array_index;
     integer word_index;
 
@@ -494,6 +495,7 @@ module ajk_vnu #(
         end
     end
 
+    // OWNER AND TOUCHED BITS
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             owner   <= {WORDS{1'b0}};
@@ -512,6 +514,7 @@ module ajk_vnu #(
         end
     end
 
+    // DRAIN FLAG
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             vnu_acc_last <= 1'b0;
