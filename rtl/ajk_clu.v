@@ -218,6 +218,8 @@ module ajk_clu #(
     // MESSAGE STAGE
     reg                 clu_emit_s2;
     reg                 clu_word_s2;
+    reg                 clu_last_s2;
+    reg                 clu_role2_s2;
     reg                 clu_plane0_s2;
     reg                 clu_plane1_s2;
     reg                 clu_pair_a_s2;
@@ -234,6 +236,8 @@ module ajk_clu #(
         if (!rst_n) begin
             clu_emit_s2      <= 1'b0;
             clu_word_s2      <= 1'b0;
+            clu_last_s2      <= 1'b0;
+            clu_role2_s2     <= 1'b0;
             clu_plane0_s2    <= 1'b0;
             clu_plane1_s2    <= 1'b0;
             clu_pair_a_s2    <= 1'b0;
@@ -246,6 +250,8 @@ module ajk_clu #(
             clu_emit_s2 <= clu_emit_s1;
             if (clu_emit_s1) begin
                 clu_word_s2      <= clu_word_s1;
+                clu_last_s2      <= clu_last_s1;
+                clu_role2_s2     <= clu_role2_s1;
                 clu_plane0_s2    <= clu_role1_s1;
                 clu_plane1_s2    <= clu_role2_s1 && clu_rem2_s1;
                 clu_pair_a_s2    <= clu_pair_a_s1;
@@ -277,10 +283,10 @@ module ajk_clu #(
     wire [MSG_W-1:0]   role1_msg_s2;
     wire [MSG_W-1:0]   role2_msg_s2;
     wire [2*MSG_W-1:0] pair_parity;
-    wire [2*MSG_W-1:0] pair_virtual;
-    wire [2*MSG_W-1:0] pair_msg_a;
-    wire [2*MSG_W-1:0] pair_msg_b;
-    wire [2*MSG_W-1:0] xchg_virtual;
+    wire [MSG_W-1:0]   pair_virtual;
+    wire [MSG_W-1:0]   pair_msg_a;
+    wire [MSG_W-1:0]   pair_msg_b;
+    wire [MSG_W-1:0]   xchg_virtual;
     wire [MSG_W-1:0]   xchg_l2_x1;
     wire               xchg_valid_x0;
     wire               xchg_word_x0;
@@ -309,7 +315,7 @@ module ajk_clu #(
         .role_prefix_rempty(prefix_rdata[2*MSG_W]),
         .role_fold         (role1_fold),
         .role_syndrome_s2  (clu_syndrome_s2),
-        .role_virtual_s2   (pair_virtual[clu_word_s2*MSG_W+:MSG_W]),
+        .role_virtual_s2   (pair_virtual),
         .role_msg_s2       (role1_msg_s2)
     );
 
@@ -335,11 +341,15 @@ module ajk_clu #(
         .role_prefix_rempty(prefix_rdata[2*MSG_W+1]),
         .role_fold         (role2_fold),
         .role_syndrome_s2  (clu_syndrome_s2),
-        .role_virtual_s2   (xchg_virtual[clu_word_s2*MSG_W+:MSG_W]),
+        .role_virtual_s2   (xchg_virtual),
         .role_msg_s2       (role2_msg_s2)
     );
 
     // PAIR AND EXCHANGE
+    // With two words a block, the per-word results of the exchange move up a word
+    // when the emit pass leaves word 0 of the role that uses them.
+    wire word_end_s2 = clu_emit_s2 && clu_last_s2 && !clu_word_s2 && cfg_fold2;
+
     ajk_clu_pair #(
         .LANES(LANES)
     ) u_pair (
@@ -354,6 +364,7 @@ module ajk_clu #(
         .pair_word_x0  (xchg_word_x0),
         .pair_l2_x1    (xchg_l2_x1),
         .pair_fold1    (role1_fold),
+        .pair_advance  (word_end_s2 && clu_plane0_s2),
         .pair_parity   (pair_parity),
         .pair_virtual  (pair_virtual),
         .pair_msg_a    (pair_msg_a),
@@ -377,6 +388,7 @@ module ajk_clu #(
         .xchg_fold1       (role1_fold),
         .xchg_fold2       (role2_fold),
         .xchg_parity      (pair_parity),
+        .xchg_advance     (word_end_s2 && clu_role2_s2),
         .xchg_valid_x0    (xchg_valid_x0),
         .xchg_word_x0     (xchg_word_x0),
         .xchg_l2_x1       (xchg_l2_x1),
@@ -385,8 +397,8 @@ module ajk_clu #(
     );
 
     // EMIT OUTPUT
-    wire [MSG_W-1:0] plane0_msg = clu_pair_a_s2 ? pair_msg_a[clu_word_s2*MSG_W+:MSG_W] :
-                                  clu_pair_b_s2 ? pair_msg_b[clu_word_s2*MSG_W+:MSG_W] :
+    wire [MSG_W-1:0] plane0_msg = clu_pair_a_s2 ? pair_msg_a :
+                                  clu_pair_b_s2 ? pair_msg_b :
                                   role1_msg_s2;
 
     always @(posedge clk or negedge rst_n) begin

@@ -24,7 +24,8 @@ module ajk_clu_exchange #(
     output wire                  xchg_valid_x0,
     output wire                  xchg_word_x0,
     output wire [LANES*10-1:0]   xchg_l2_x1,       // L2 of the partner checks, c1 layout, a cycle after x0
-    output wire [2*LANES*10-1:0] xchg_virtual,     // X per R2 word, c2 layout
+    input  wire                  xchg_advance,     // the emit pass leaves R2 word 0
+    output wire [LANES*10-1:0]   xchg_virtual,     // X of the R2 word being emitted, c2 layout
     output wire                  xchg_busy
 );
 
@@ -188,7 +189,8 @@ module ajk_clu_exchange #(
 
     // INVERSE, X TO C2
     wire [MSG_W-1:0] inv_out;
-    reg  [MSG_W-1:0] xchg_virtual_q [0:1];
+    reg  [MSG_W-1:0] xchg_virtual_cur;
+    reg  [MSG_W-1:0] xchg_virtual_next;
 
     ajk_shift #(
         .LANES  (LANES),
@@ -204,13 +206,19 @@ module ajk_clu_exchange #(
         .shift_out     (inv_out)
     );
 
+    // Word 0 goes where the emit stage reads it, word 1 waits beside it.
     always @(posedge clk) begin
-        if (xchg_valid_y1) begin
-            xchg_virtual_q[xchg_word_y1] <= inv_out;
+        if (xchg_valid_y1 && !xchg_word_y1) begin
+            xchg_virtual_cur <= inv_out;
+        end else if (xchg_advance) begin
+            xchg_virtual_cur <= xchg_virtual_next;
+        end
+        if (xchg_valid_y1 && xchg_word_y1) begin
+            xchg_virtual_next <= inv_out;
         end
     end
 
-    assign xchg_virtual = {xchg_virtual_q[1], xchg_virtual_q[0]};
+    assign xchg_virtual = xchg_virtual_cur;
     assign xchg_busy    = xchg_first_x0 || xchg_second_x0 || xchg_valid_x1 || xchg_valid_y0 ||
                           xchg_valid_y1;
 

@@ -19,10 +19,13 @@ module ajk_clu_pair #(
     input  wire [LANES*10-1:0]   pair_l2_x1,       // L2 of the partner checks, c1 layout
     input  wire [2*LANES*10-1:0] pair_fold1,       // L1 per word
 
+    // EMIT
+    input  wire                  pair_advance,     // the emit pass leaves R1 word 0
+
     output wire [2*LANES*10-1:0] pair_parity,      // P per word
-    output wire [2*LANES*10-1:0] pair_virtual,     // V per word
-    output wire [2*LANES*10-1:0] pair_msg_a,       // message on slot 1a per word
-    output wire [2*LANES*10-1:0] pair_msg_b,       // message on slot 1b per word
+    output wire [LANES*10-1:0]   pair_virtual,     // V of the word being emitted
+    output wire [LANES*10-1:0]   pair_msg_a,       // message on slot 1a, same word
+    output wire [LANES*10-1:0]   pair_msg_b,       // message on slot 1b, same word
     output wire                  pair_busy
 );
 
@@ -183,9 +186,12 @@ module ajk_clu_pair #(
     reg  [DM_VEC-1:0]  pair_a_odd_x3;
     reg  [DM_VEC-1:0]  pair_b_even_x3;
     reg  [DM_VEC-1:0]  pair_b_odd_x3;
-    reg  [MSG_W-1:0]   pair_virtual_q [0:1];
-    reg  [MSG_W-1:0]   pair_msg_a_q [0:1];
-    reg  [MSG_W-1:0]   pair_msg_b_q [0:1];
+    reg  [MSG_W-1:0]   pair_virtual_cur;
+    reg  [MSG_W-1:0]   pair_virtual_next;
+    reg  [MSG_W-1:0]   pair_msg_a_cur;
+    reg  [MSG_W-1:0]   pair_msg_a_next;
+    reg  [MSG_W-1:0]   pair_msg_b_cur;
+    reg  [MSG_W-1:0]   pair_msg_b_next;
 
     wire [E11_VEC-1:0] vbl1_next;
     wire [E11_VEC-1:0] val1_next;
@@ -338,23 +344,44 @@ module ajk_clu_pair #(
             pair_l2_x2      <= pair_l2_x1;
         end
         if (pair_valid_x2) begin
-            pair_virtual_q[pair_word_x2] <= virtual_next;
-            pair_a_even_x3               <= a_even_next;
-            pair_a_odd_x3                <= a_odd_next;
-            pair_b_even_x3               <= b_even_next;
-            pair_b_odd_x3                <= b_odd_next;
+            pair_a_even_x3 <= a_even_next;
+            pair_a_odd_x3  <= a_odd_next;
+            pair_b_even_x3 <= b_even_next;
+            pair_b_odd_x3  <= b_odd_next;
         end
-        if (pair_valid_x3) begin
-            pair_msg_a_q[pair_word_x3] <= msg_a_next;
-            pair_msg_b_q[pair_word_x3] <= msg_b_next;
+    end
+
+    // WORD BEING EMITTED
+    // Word 0 is written straight into the registers that the emit stage reads and
+    // word 1 waits beside them, so that the emit stage has no word select. The
+    // exchange has written both long before the emit pass leaves word 0.
+    always @(posedge clk) begin
+        if (pair_valid_x2 && !pair_word_x2) begin
+            pair_virtual_cur <= virtual_next;
+        end else if (pair_advance) begin
+            pair_virtual_cur <= pair_virtual_next;
+        end
+        if (pair_valid_x2 && pair_word_x2) begin
+            pair_virtual_next <= virtual_next;
+        end
+        if (pair_valid_x3 && !pair_word_x3) begin
+            pair_msg_a_cur <= msg_a_next;
+            pair_msg_b_cur <= msg_b_next;
+        end else if (pair_advance) begin
+            pair_msg_a_cur <= pair_msg_a_next;
+            pair_msg_b_cur <= pair_msg_b_next;
+        end
+        if (pair_valid_x3 && pair_word_x3) begin
+            pair_msg_a_next <= msg_a_next;
+            pair_msg_b_next <= msg_b_next;
         end
     end
 
     // OUTPUTS
     assign pair_parity  = {pair_parity_q[1], pair_parity_q[0]};
-    assign pair_virtual = {pair_virtual_q[1], pair_virtual_q[0]};
-    assign pair_msg_a   = {pair_msg_a_q[1], pair_msg_a_q[0]};
-    assign pair_msg_b   = {pair_msg_b_q[1], pair_msg_b_q[0]};
+    assign pair_virtual = pair_virtual_cur;
+    assign pair_msg_a   = pair_msg_a_cur;
+    assign pair_msg_b   = pair_msg_b_cur;
     assign pair_busy    = pair_valid_p1 || pair_valid_p2 || pair_valid_x1 || pair_valid_x2 ||
                           pair_valid_x3;
 
