@@ -174,65 +174,66 @@ module ajk_host_commit #(
 
     // SLOT WALK, FETCH
     reg  [5:0]  slot_index_q;
-    reg         slot_a_valid_q;
-    reg  [2:0]  slot_a_k_q;
-    reg         slot_a_row_used_q;
-    reg  [3:0]  slot_a_weight_q;
-    reg  [2:0]  slot_a_bcol_q;
-    reg  [3:0]  slot_a_x_q;
-    reg  [3:0]  slot_a_y_q;
+    reg         slot_check_valid_q;
+    reg  [2:0]  slot_check_k_q;
+    reg         slot_check_row_used_q;
+    reg  [3:0]  slot_check_weight_q;
+    reg  [2:0]  slot_check_bcol_q;
+    reg  [3:0]  slot_check_x_q;
+    reg  [3:0]  slot_check_y_q;
 
     wire [4:0]  slot_fetch = slot_index_q[4:0];
     wire [1:0]  slot_fetch_row = slot_fetch[4:3];
 
     // SLOT WALK, CHECK
     reg  [SLOT_FIELD_W-1:0] history_q [0:AJK_MAX_SLOTS-2];  // earlier slots of the row, latest first
-    reg  [1:0]              mono_count_q [0:AJK_MAX_BLOCK_COLS-1];
-    reg  [2:0]              col_count_q  [0:AJK_MAX_BLOCK_COLS-1];
+    reg  [1:0]              row_column_count_q [0:AJK_MAX_BLOCK_COLS-1];
+    reg  [2:0]              column_count_q  [0:AJK_MAX_BLOCK_COLS-1];
 
-    wire [SLOT_FIELD_W-1:0] slot_b_field = {slot_a_y_q, slot_a_x_q, slot_a_bcol_q};
-    wire slot_b_used = slot_a_valid_q && slot_a_row_used_q && ({1'b0, slot_a_k_q} < slot_a_weight_q);
-    wire slot_b_weight_bad = slot_a_valid_q && slot_a_row_used_q && (slot_a_k_q == 3'd0) &&
-        ((slot_a_weight_q == 4'd0) || (slot_a_weight_q > WEIGHT_MAX));
-    wire slot_b_range_bad = slot_b_used && (({1'b0, slot_a_bcol_q} >= regs_block_cols) ||
-        (slot_a_x_q >= regs_lift_l) || (slot_a_y_q >= regs_lift_m));
+    wire [SLOT_FIELD_W-1:0] slot_field = {slot_check_y_q, slot_check_x_q, slot_check_bcol_q};
+    wire slot_used = slot_check_valid_q && slot_check_row_used_q &&
+        ({1'b0, slot_check_k_q} < slot_check_weight_q);
+    wire slot_weight_bad = slot_check_valid_q && slot_check_row_used_q && (slot_check_k_q == 3'd0) &&
+        ((slot_check_weight_q == 4'd0) || (slot_check_weight_q > WEIGHT_MAX));
+    wire slot_range_bad = slot_used && (({1'b0, slot_check_bcol_q} >= regs_block_cols) ||
+        (slot_check_x_q >= regs_lift_l) || (slot_check_y_q >= regs_lift_m));
 
-    reg  [AJK_MAX_SLOTS-2:0]      slot_b_dup_hit;
-    reg  [1:0]                    slot_b_mono_base [0:AJK_MAX_BLOCK_COLS-1];
+    reg  [AJK_MAX_SLOTS-2:0]      slot_duplicate_hit;
+    reg  [1:0]                    row_column_base [0:AJK_MAX_BLOCK_COLS-1];
     integer earlier;
     integer column;
 
     always @(*) begin
         for (earlier = 0; earlier < AJK_MAX_SLOTS - 1; earlier = earlier + 1) begin
-            slot_b_dup_hit[earlier] = (earlier < slot_a_k_q) && (history_q[earlier] == slot_b_field);
+            slot_duplicate_hit[earlier] = (earlier < slot_check_k_q) && (history_q[earlier] == slot_field);
         end
         for (column = 0; column < AJK_MAX_BLOCK_COLS; column = column + 1) begin
-            slot_b_mono_base[column] = (slot_a_k_q == 3'd0) ? 2'd0 : mono_count_q[column];
+            row_column_base[column] = (slot_check_k_q == 3'd0) ? 2'd0 : row_column_count_q[column];
         end
     end
 
-    wire       slot_b_dup_bad  = slot_b_used && (|slot_b_dup_hit);
-    wire       slot_b_mono_bad = slot_b_used && (slot_b_mono_base[slot_a_bcol_q] == MONO_MAX);
-    wire       slot_b_col_bad  = slot_b_used && (col_count_q[slot_a_bcol_q] == COL_WEIGHT_MAX);
+    wire       slot_duplicate_bad  = slot_used && (|slot_duplicate_hit);
+    wire       slot_mono_bad = slot_used && (row_column_base[slot_check_bcol_q] == MONO_MAX);
+    wire       slot_column_bad  = slot_used && (column_count_q[slot_check_bcol_q] == COL_WEIGHT_MAX);
 
-    wire       slot_b_word_off = cfg_fold2 && slot_a_x_q[0];
-    wire [3:0] slot_b_quotient = cfg_fold2 ? {1'b0, slot_a_x_q[3:1]} : slot_a_x_q;
-    wire [6:0] slot_b_group    = {3'd0, slot_b_quotient} * {3'd0, regs_lift_m};
+    wire       slot_word_off = cfg_fold2 && slot_check_x_q[0];
+    wire [3:0] slot_quotient = cfg_fold2 ? {1'b0, slot_check_x_q[3:1]} : slot_check_x_q;
+    wire [6:0] slot_group    = {3'd0, slot_quotient} * {3'd0, regs_lift_m};
 
     // TYPE WALK
     reg  [3:0]              type_index_q;
-    reg                     tf_used_q;
-    reg  [1:0]              tf_row1_q;
-    reg  [1:0]              tf_row2_q;
-    reg  [2:0]              tf_1a_q;
-    reg  [2:0]              tf_1b_q;
-    reg  [2:0]              tf_2a_q;
-    reg  [2:0]              tf_2b_q;
-    reg  [ROW_FIELDS_W-1:0] tf_row1_fields_q;
-    reg  [ROW_FIELDS_W-1:0] tf_row2_fields_q;
-    reg  [3:0]              tf_weight1_q;
-    reg  [3:0]              tf_weight2_q;
-    reg                     tf_rows_used_q;
+    reg                     type_used_q;
+    reg  [1:0]              type_row1_q;
+    reg  [1:0]              type_row2_q;
+    reg  [2:0]              type_1a_q;
+    reg  [2:0]              type_1b_q;
+    reg  [2:0]              type_2a_q;
+    reg  [2:0]              type_2b_q;
+    reg  [ROW_FIELDS_W-1:0] type_row1_slots_q;
+    reg  [ROW_FIELDS_W-1:0] type_row2_slots_q;
+    reg  [3:0]              type_weight1_q;
+    reg  [3:0]              type_weight2_q;
+    reg                     type_rows_used_q;
     reg  [3:0]              delta_x_q;
     reg  [3:0]              delta_y_q;
     reg  [2:0]              share_k1_q;
@@ -262,14 +263,14 @@ module ajk_host_commit #(
     wire [3:0] delta_x_b = sub_mod(pair_1b_q[6:3], pair_2b_q[6:3], regs_lift_l);
     wire [3:0] delta_y_b = sub_mod(pair_1b_q[10:7], pair_2b_q[10:7], regs_lift_m);
 
-    wire type_slots_good = tf_rows_used_q &&
-        ({1'b0, tf_1a_q} < tf_weight1_q) && ({1'b0, tf_1b_q} < tf_weight1_q) &&
-        ({1'b0, tf_2a_q} < tf_weight2_q) && ({1'b0, tf_2b_q} < tf_weight2_q) &&
-        (tf_1a_q != tf_1b_q) && (tf_2a_q != tf_2b_q) &&
+    wire type_slots_good = type_rows_used_q &&
+        ({1'b0, type_1a_q} < type_weight1_q) && ({1'b0, type_1b_q} < type_weight1_q) &&
+        ({1'b0, type_2a_q} < type_weight2_q) && ({1'b0, type_2b_q} < type_weight2_q) &&
+        (type_1a_q != type_1b_q) && (type_2a_q != type_2b_q) &&
         (pair_1a_q[2:0] == pair_2a_q[2:0]) && (pair_1b_q[2:0] == pair_2b_q[2:0]) &&
         (delta_x_a == delta_x_b) && (delta_y_a == delta_y_b) &&
-        ((tf_row1_q != tf_row2_q) || (delta_x_a != 4'd0) || (delta_y_a != 4'd0));
-    wire type_slots_bad = tf_used_q && !type_slots_good;
+        ((type_row1_q != type_row2_q) || (delta_x_a != 4'd0) || (delta_y_a != 4'd0));
+    wire type_slots_bad = type_used_q && !type_slots_good;
 
     wire       xchg_word_off = cfg_fold2 && delta_x_q[0];
     wire [3:0] xchg_quotient = cfg_fold2 ? {1'b0, delta_x_q[3:1]} : delta_x_q;
@@ -283,40 +284,40 @@ module ajk_host_commit #(
     always @(*) begin
         for (other = 0; other < AJK_MAX_TYPES; other = other + 1) begin
             repeat_hit[other] = (other < type_index_q) && (
-                type_equal(tf_row1_q, tf_row2_q, tf_1a_q, tf_1b_q, tf_2a_q, tf_2b_q,
+                type_equal(type_row1_q, type_row2_q, type_1a_q, type_1b_q, type_2a_q, type_2b_q,
                            regs_type_row1[other*2+:2], regs_type_row2[other*2+:2],
                            regs_type_slot1a[other*3+:3], regs_type_slot1b[other*3+:3],
                            regs_type_slot2a[other*3+:3], regs_type_slot2b[other*3+:3]) ||
-                type_equal(tf_row1_q, tf_row2_q, tf_1a_q, tf_1b_q, tf_2a_q, tf_2b_q,
+                type_equal(type_row1_q, type_row2_q, type_1a_q, type_1b_q, type_2a_q, type_2b_q,
                            regs_type_row2[other*2+:2], regs_type_row1[other*2+:2],
                            regs_type_slot2a[other*3+:3], regs_type_slot2b[other*3+:3],
                            regs_type_slot1a[other*3+:3], regs_type_slot1b[other*3+:3]));
         end
     end
 
-    wire type_repeat_bad = tf_used_q && (|repeat_hit);
+    wire type_repeat_bad = type_used_q && (|repeat_hit);
 
     // shared columns of the two checks, one slot of R1 against every slot of R2
     // (the slots of R1 shift down one a cycle, so slot k1 is always at the bottom)
-    wire [SLOT_FIELD_W-1:0] share_f1   = tf_row1_fields_q[SLOT_FIELD_W-1:0];
-    wire                    share_used1 = ({1'b0, share_k1_q} < tf_weight1_q);
+    wire [SLOT_FIELD_W-1:0] share_slot1   = type_row1_slots_q[SLOT_FIELD_W-1:0];
+    wire                    share_used1 = ({1'b0, share_k1_q} < type_weight1_q);
     reg  [AJK_MAX_SLOTS-1:0] share_hit;
-    reg  [SLOT_FIELD_W-1:0]  share_f2;
+    reg  [SLOT_FIELD_W-1:0]  share_slot2;
     integer k2;
 
     always @(*) begin
-        share_f2 = {SLOT_FIELD_W{1'b0}};
+        share_slot2 = {SLOT_FIELD_W{1'b0}};
         for (k2 = 0; k2 < AJK_MAX_SLOTS; k2 = k2 + 1) begin
-            share_f2 = tf_row2_fields_q[k2*SLOT_FIELD_W+:SLOT_FIELD_W];
-            share_hit[k2] = (k2 < tf_weight2_q) && (share_f1[2:0] == share_f2[2:0]) &&
-                (sub_mod(share_f1[6:3], share_f2[6:3], regs_lift_l) == delta_x_q) &&
-                (sub_mod(share_f1[10:7], share_f2[10:7], regs_lift_m) == delta_y_q) &&
-                !(((share_k1_q == tf_1a_q) && (k2[2:0] == tf_2a_q)) ||
-                  ((share_k1_q == tf_1b_q) && (k2[2:0] == tf_2b_q)));
+            share_slot2 = type_row2_slots_q[k2*SLOT_FIELD_W+:SLOT_FIELD_W];
+            share_hit[k2] = (k2 < type_weight2_q) && (share_slot1[2:0] == share_slot2[2:0]) &&
+                (sub_mod(share_slot1[6:3], share_slot2[6:3], regs_lift_l) == delta_x_q) &&
+                (sub_mod(share_slot1[10:7], share_slot2[10:7], regs_lift_m) == delta_y_q) &&
+                !(((share_k1_q == type_1a_q) && (k2[2:0] == type_2a_q)) ||
+                  ((share_k1_q == type_1b_q) && (k2[2:0] == type_2b_q)));
         end
     end
 
-    wire type_share_bad = tf_used_q && share_used1 && (|share_hit);
+    wire type_share_bad = type_used_q && share_used1 && (|share_hit);
 
     // PLAIN ROWS AND RESULT
     reg  [AJK_MAX_BLOCK_ROWS-1:0] rows_used;
@@ -421,25 +422,25 @@ module ajk_host_commit #(
             area_q              <= 8'd0;
             storage_words_bad_q <= 1'b0;
             lane_pos_q          <= 4'd0;
-            slot_a_valid_q      <= 1'b0;
-            slot_a_k_q          <= 3'd0;
-            slot_a_row_used_q   <= 1'b0;
-            slot_a_weight_q     <= 4'd0;
-            slot_a_bcol_q       <= 3'd0;
-            slot_a_x_q          <= 4'd0;
-            slot_a_y_q          <= 4'd0;
-            tf_used_q           <= 1'b0;
-            tf_row1_q           <= 2'd0;
-            tf_row2_q           <= 2'd0;
-            tf_1a_q             <= 3'd0;
-            tf_1b_q             <= 3'd0;
-            tf_2a_q             <= 3'd0;
-            tf_2b_q             <= 3'd0;
-            tf_row1_fields_q    <= {ROW_FIELDS_W{1'b0}};
-            tf_row2_fields_q    <= {ROW_FIELDS_W{1'b0}};
-            tf_weight1_q        <= 4'd0;
-            tf_weight2_q        <= 4'd0;
-            tf_rows_used_q      <= 1'b0;
+            slot_check_valid_q      <= 1'b0;
+            slot_check_k_q          <= 3'd0;
+            slot_check_row_used_q   <= 1'b0;
+            slot_check_weight_q     <= 4'd0;
+            slot_check_bcol_q       <= 3'd0;
+            slot_check_x_q          <= 4'd0;
+            slot_check_y_q          <= 4'd0;
+            type_used_q           <= 1'b0;
+            type_row1_q           <= 2'd0;
+            type_row2_q           <= 2'd0;
+            type_1a_q             <= 3'd0;
+            type_1b_q             <= 3'd0;
+            type_2a_q             <= 3'd0;
+            type_2b_q             <= 3'd0;
+            type_row1_slots_q    <= {ROW_FIELDS_W{1'b0}};
+            type_row2_slots_q    <= {ROW_FIELDS_W{1'b0}};
+            type_weight1_q        <= 4'd0;
+            type_weight2_q        <= 4'd0;
+            type_rows_used_q      <= 1'b0;
             pair_1a_q             <= {SLOT_FIELD_W{1'b0}};
             pair_1b_q             <= {SLOT_FIELD_W{1'b0}};
             pair_2a_q             <= {SLOT_FIELD_W{1'b0}};
@@ -451,15 +452,15 @@ module ajk_host_commit #(
                 history_q[index] <= {SLOT_FIELD_W{1'b0}};
             end
             for (index = 0; index < AJK_MAX_BLOCK_COLS; index = index + 1) begin
-                mono_count_q[index] <= 2'd0;
-                col_count_q[index]  <= 3'd0;
+                row_column_count_q[index] <= 2'd0;
+                column_count_q[index]  <= 3'd0;
             end
         end else begin
             if (start) begin
                 fail_q  <= {RULES{1'b0}};
                 named_q <= {AJK_MAX_BLOCK_ROWS{1'b0}};
                 for (index = 0; index < AJK_MAX_BLOCK_COLS; index = index + 1) begin
-                    col_count_q[index] <= 3'd0;
+                    column_count_q[index] <= 3'd0;
                 end
             end
 
@@ -481,56 +482,56 @@ module ajk_host_commit #(
             end
 
             // slot fetch
-            slot_a_valid_q <= (state_q == CMT_SLOT) && !slot_index_q[5];
+            slot_check_valid_q <= (state_q == CMT_SLOT) && !slot_index_q[5];
             if ((state_q == CMT_SLOT) && !slot_index_q[5]) begin
-                slot_a_k_q        <= slot_fetch[2:0];
-                slot_a_row_used_q <= ({1'b0, slot_fetch_row} < regs_block_rows);
-                slot_a_weight_q   <= regs_row_weight[slot_fetch_row*4+:4];
-                slot_a_bcol_q     <= regs_slot_bcol[slot_fetch*3+:3];
-                slot_a_x_q        <= regs_slot_x_exp[slot_fetch*4+:4];
-                slot_a_y_q        <= regs_slot_y_exp[slot_fetch*4+:4];
+                slot_check_k_q        <= slot_fetch[2:0];
+                slot_check_row_used_q <= ({1'b0, slot_fetch_row} < regs_block_rows);
+                slot_check_weight_q   <= regs_row_weight[slot_fetch_row*4+:4];
+                slot_check_bcol_q     <= regs_slot_bcol[slot_fetch*3+:3];
+                slot_check_x_q        <= regs_slot_x_exp[slot_fetch*4+:4];
+                slot_check_y_q        <= regs_slot_y_exp[slot_fetch*4+:4];
             end
 
             // slot check
-            if (slot_a_valid_q) begin
-                if (slot_b_weight_bad || slot_b_range_bad) fail_q[AJK_ERR_SLOT] <= 1'b1;
-                if (slot_b_dup_bad) fail_q[AJK_ERR_DUPLICATE] <= 1'b1;
-                if (slot_b_mono_bad) fail_q[AJK_ERR_BLOCK_MONO] <= 1'b1;
-                if (slot_b_col_bad) fail_q[AJK_ERR_COL_WEIGHT] <= 1'b1;
-                history_q[0] <= slot_b_field;
+            if (slot_check_valid_q) begin
+                if (slot_weight_bad || slot_range_bad) fail_q[AJK_ERR_SLOT] <= 1'b1;
+                if (slot_duplicate_bad) fail_q[AJK_ERR_DUPLICATE] <= 1'b1;
+                if (slot_mono_bad) fail_q[AJK_ERR_BLOCK_MONO] <= 1'b1;
+                if (slot_column_bad) fail_q[AJK_ERR_COL_WEIGHT] <= 1'b1;
+                history_q[0] <= slot_field;
                 for (index = 1; index < AJK_MAX_SLOTS - 1; index = index + 1) begin
                     history_q[index] <= history_q[index-1];
                 end
                 for (index = 0; index < AJK_MAX_BLOCK_COLS; index = index + 1) begin
-                    mono_count_q[index] <= slot_b_mono_base[index] +
-                        {1'b0, slot_b_used && (slot_a_bcol_q == index[2:0]) && !slot_b_mono_bad};
-                    if (slot_b_used && (slot_a_bcol_q == index[2:0]) && !slot_b_col_bad) begin
-                        col_count_q[index] <= col_count_q[index] + 1'b1;
+                    row_column_count_q[index] <= row_column_base[index] +
+                        {1'b0, slot_used && (slot_check_bcol_q == index[2:0]) && !slot_mono_bad};
+                    if (slot_used && (slot_check_bcol_q == index[2:0]) && !slot_column_bad) begin
+                        column_count_q[index] <= column_count_q[index] + 1'b1;
                     end
                 end
             end
 
             // type fetch
             if (state_q == CMT_TYPE_FETCH) begin
-                tf_used_q <= HAS_CLUSTER && ({1'b0, type_index_q} < regs_type_count);
-                tf_row1_q <= fetch_row1;
-                tf_row2_q <= fetch_row2;
-                tf_1a_q   <= regs_type_slot1a[type_index_q*3+:3];
-                tf_1b_q   <= regs_type_slot1b[type_index_q*3+:3];
-                tf_2a_q   <= regs_type_slot2a[type_index_q*3+:3];
-                tf_2b_q   <= regs_type_slot2b[type_index_q*3+:3];
+                type_used_q <= HAS_CLUSTER && ({1'b0, type_index_q} < regs_type_count);
+                type_row1_q <= fetch_row1;
+                type_row2_q <= fetch_row2;
+                type_1a_q   <= regs_type_slot1a[type_index_q*3+:3];
+                type_1b_q   <= regs_type_slot1b[type_index_q*3+:3];
+                type_2a_q   <= regs_type_slot2a[type_index_q*3+:3];
+                type_2b_q   <= regs_type_slot2b[type_index_q*3+:3];
             end
             if (state_q == CMT_TYPE_SLOTS) begin
-                tf_row1_fields_q <= slot_fields[tf_row1_q*ROW_FIELDS_W+:ROW_FIELDS_W];
-                tf_row2_fields_q <= slot_fields[tf_row2_q*ROW_FIELDS_W+:ROW_FIELDS_W];
-                tf_weight1_q     <= regs_row_weight[tf_row1_q*4+:4];
-                tf_weight2_q     <= regs_row_weight[tf_row2_q*4+:4];
-                tf_rows_used_q   <= ({1'b0, tf_row1_q} < regs_block_rows) &&
-                                    ({1'b0, tf_row2_q} < regs_block_rows);
-                pair_1a_q          <= slot_fields[{tf_row1_q, tf_1a_q}*SLOT_FIELD_W+:SLOT_FIELD_W];
-                pair_1b_q          <= slot_fields[{tf_row1_q, tf_1b_q}*SLOT_FIELD_W+:SLOT_FIELD_W];
-                pair_2a_q          <= slot_fields[{tf_row2_q, tf_2a_q}*SLOT_FIELD_W+:SLOT_FIELD_W];
-                pair_2b_q          <= slot_fields[{tf_row2_q, tf_2b_q}*SLOT_FIELD_W+:SLOT_FIELD_W];
+                type_row1_slots_q <= slot_fields[type_row1_q*ROW_FIELDS_W+:ROW_FIELDS_W];
+                type_row2_slots_q <= slot_fields[type_row2_q*ROW_FIELDS_W+:ROW_FIELDS_W];
+                type_weight1_q     <= regs_row_weight[type_row1_q*4+:4];
+                type_weight2_q     <= regs_row_weight[type_row2_q*4+:4];
+                type_rows_used_q   <= ({1'b0, type_row1_q} < regs_block_rows) &&
+                                    ({1'b0, type_row2_q} < regs_block_rows);
+                pair_1a_q          <= slot_fields[{type_row1_q, type_1a_q}*SLOT_FIELD_W+:SLOT_FIELD_W];
+                pair_1b_q          <= slot_fields[{type_row1_q, type_1b_q}*SLOT_FIELD_W+:SLOT_FIELD_W];
+                pair_2a_q          <= slot_fields[{type_row2_q, type_2a_q}*SLOT_FIELD_W+:SLOT_FIELD_W];
+                pair_2b_q          <= slot_fields[{type_row2_q, type_2b_q}*SLOT_FIELD_W+:SLOT_FIELD_W];
             end
 
             // type check
@@ -539,14 +540,14 @@ module ajk_host_commit #(
                 if (type_repeat_bad) fail_q[AJK_ERR_TYPE_REPEAT] <= 1'b1;
                 delta_x_q <= delta_x_a;
                 delta_y_q <= delta_y_a;
-                if (tf_used_q) begin
-                    named_q[tf_row1_q] <= 1'b1;
-                    named_q[tf_row2_q] <= 1'b1;
+                if (type_used_q) begin
+                    named_q[type_row1_q] <= 1'b1;
+                    named_q[type_row2_q] <= 1'b1;
                 end
             end
             if (state_q == CMT_TYPE_SHARE) begin
                 if (type_share_bad) fail_q[AJK_ERR_TYPE_SHARE] <= 1'b1;
-                tf_row1_fields_q <= {{SLOT_FIELD_W{1'b0}}, tf_row1_fields_q[ROW_FIELDS_W-1:SLOT_FIELD_W]};
+                type_row1_slots_q <= {{SLOT_FIELD_W{1'b0}}, type_row1_slots_q[ROW_FIELDS_W-1:SLOT_FIELD_W]};
             end
 
             // storage, type count and the reported code
@@ -636,9 +637,9 @@ module ajk_host_commit #(
             end
 
             // slot shifts, shifted in the same way
-            if (slot_a_valid_q) begin
-                cfg_slot_word_off  <= {slot_b_word_off, cfg_slot_word_off[31:1]};
-                cfg_slot_group_rot <= {slot_b_group, cfg_slot_group_rot[32*7-1:7]};
+            if (slot_check_valid_q) begin
+                cfg_slot_word_off  <= {slot_word_off, cfg_slot_word_off[31:1]};
+                cfg_slot_group_rot <= {slot_group, cfg_slot_group_rot[32*7-1:7]};
             end
 
             // exchange shifts, from the offset registered in the check step
