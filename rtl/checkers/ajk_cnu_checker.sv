@@ -108,7 +108,7 @@ module ajk_cnu_checker #(
     // FRAMING
     a_first_slot_zero :
     assert property (@(posedge clk) disable iff (!rst_n) plain && first |-> slot == 0)
-    else $error("cnu: FIRST beat on slot %0d", slot);
+    else $error("cnu: FIRST beat on slot %0d", $sampled(slot));
 
     a_first_when_closed :
     assert property (@(posedge clk) disable iff (!rst_n) plain && first |-> !word_open)
@@ -117,7 +117,7 @@ module ajk_cnu_checker #(
     a_next_slot :
     assert property (@(posedge clk) disable iff (!rst_n)
         plain && !first |-> word_open && slot == word_slot + 1'b1)
-    else $error("cnu: beat on slot %0d out of order", slot);
+    else $error("cnu: beat on slot %0d out of order", $sampled(slot));
 
     a_word_syndrome :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -127,7 +127,7 @@ module ajk_cnu_checker #(
     // SPACING
     a_spacing :
     assert property (@(posedge clk) disable iff (!rst_n) plain && last |-> spacing_wait == 0)
-    else $error("cnu: LAST beat %0d cycles too early for the previous emit", spacing_wait);
+    else $error("cnu: LAST beat %0d cycles too early for the previous emit", $sampled(spacing_wait));
 
     a_emitter_free :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -142,17 +142,17 @@ module ajk_cnu_checker #(
     // EMIT COUNT
     a_emit_window :
     assert property (@(posedge clk) disable iff (!rst_n) cnu_em_valid == (emits_left != 0))
-    else $error("cnu: emit valid %0b with %0d emits expected", cnu_em_valid, emits_left);
+    else $error("cnu: emit valid %0b with %0d emits expected", $sampled(cnu_em_valid), $sampled(emits_left));
 
     a_pass_last :
     assert property (@(posedge clk) disable iff (!rst_n)
         cnu_em_pass_last == (emits_left == 1 && emits_pass_last))
-    else $error("cnu: PASS_LAST %0b on the wrong emit", cnu_em_pass_last);
+    else $error("cnu: PASS_LAST %0b on the wrong emit", $sampled(cnu_em_pass_last));
 
     a_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
         cnu_idle == !(word_open || (|pipe_valid) || emits_left != 0))
-    else $error("cnu: idle %0b disagrees with the beats in flight", cnu_idle);
+    else $error("cnu: idle %0b disagrees with the beats in flight", $sampled(cnu_idle));
 
     // SATURATION
     a_old_in_range :
