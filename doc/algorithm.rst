@@ -200,8 +200,8 @@ Stopping. Λ(0) = λ. The estimate x̂(t) is the hard decision of Λ(t). The
 job checks x̂(0) first, then x̂(t) after every iteration t = 1 … ``ITER_CAP``,
 and ends at the first estimate with H·x̂ = s (``CONVERGED`` = 1,
 ``ITERATIONS`` = t), or after the check of x̂(``ITER_CAP``). The residual
-weight is the weight of H·x̂ ⊕ s. The soft record carries sat12(Λ(t)) of the
-reported estimate. The oscillation count of a column is the number of
+weight is the weight of H·x̂ ⊕ s. The soft record carries Λ(t) of the
+reported estimate clipped to [−2047, 2047]. The oscillation count of a column is the number of
 t' in 1 … t with x̂(t') ≠ x̂(t'−1), saturating at 15.
 
 An aborted job reports the estimate of the check at which it ended, with that

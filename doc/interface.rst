@@ -22,8 +22,9 @@ parameter                     default  meaning
 ``SOFT_OUTPUT_ENABLE``        1        0 removes the soft stream and oscillation counters
 ============================  =======  ==================================================
 
-With ``LANES`` = 121 every lift up to 12 × 12 folds into one or two words, so
-the capacity limits of the requirements hold for every lift.
+With ``LANES`` = 121 every lift up to 12 × 12 folds into one or two words
+once its axes are ordered (12 × 11, not 11 × 12), so the capacity limits of
+the requirements hold for every lift.
 
 Ports
 -----
@@ -144,12 +145,14 @@ Register access rules
 
 - A write with ``WSTRB`` other than 0xF, to an offset that maps no register,
   or to ``ID`` or ``STATUS`` gets SLVERR and changes nothing. A read of an
-  offset that maps no register gets SLVERR and data 0.
+  offset that maps no register gets SLVERR and data 0. An offset that is not
+  a multiple of 4 maps no register.
 - A write to a CFG register gets SLVERR and changes nothing unless
   ``CTRL.ENABLE`` is 0 and the block is idle.
 - ``CTRL`` is always writable. A write that changes ``ENABLE`` from 0 to 1
   while the block is not idle gets SLVERR and changes nothing, its ``ABORT``
-  bit included.
+  bit included. Every other ``CTRL`` write stores ``ABORT_TAG``, also one
+  whose commit fails.
 - A write that changes ``ENABLE`` from 0 to 1 while idle starts a commit. The
   configuration is validated and the derived values are computed, which takes
   at most 2,000 cycles. The write response is held until the commit ends. On
@@ -235,8 +238,8 @@ Soft stream
 
 When the soft output is built, every job also yields a soft record of
 ``ceil(columns / 4)`` beats. Bits [16i + 15 : 16i] of beat k describe column
-4k + i: the posterior of the reported estimate saturated to 12 bits
-(signed, [11:0]) and the oscillation count ([15:12], saturating at 15).
+4k + i: the posterior of the reported estimate saturated to
+[−2047, 2047] (signed, [11:0]) and the oscillation count ([15:12], saturating at 15).
 Fields past the last column are 0, and a job with a packet error sends an
 all-zero record. ``tlast`` marks the last beat and ``tuser`` the tag. The
 result and soft streams have independent backpressure.
