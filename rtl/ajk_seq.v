@@ -79,16 +79,14 @@ module ajk_seq #(
     localparam integer ITER_W = AJK_ITER_W;
 
     // JOB STATES
-    localparam [3:0] ST_IDLE       = 4'd0;
-    localparam [3:0] ST_START      = 4'd1;   // load priors
-    localparam [3:0] ST_PRIOR_SNAP = 4'd2;
-    localparam [3:0] ST_PRIOR_CHK  = 4'd3;
-    localparam [3:0] ST_RUN        = 4'd4;   // beats of an iteration or a layer in flight
-    localparam [3:0] ST_HOLD       = 4'd5;   // flooding, iteration drained, previous check busy
-    localparam [3:0] ST_SNAP       = 4'd6;
-    localparam [3:0] ST_CHK        = 4'd7;
-    localparam [3:0] ST_WAIT_CHK   = 4'd8;   // no iteration running, check busy
-    localparam [3:0] ST_END        = 4'd9;   // estimate fixed, drain and hand over
+    localparam [3:0] ST_IDLE      = 4'd0;
+    localparam [3:0] ST_START     = 4'd1;   // load priors and snapshot them
+    localparam [3:0] ST_PRIOR_CHK = 4'd2;
+    localparam [3:0] ST_RUN       = 4'd3;   // beats of an iteration or a layer in flight
+    localparam [3:0] ST_HOLD      = 4'd4;   // flooding, iteration drained, previous check busy
+    localparam [3:0] ST_CHK       = 4'd5;
+    localparam [3:0] ST_WAIT_CHK  = 4'd6;   // no iteration running, check busy
+    localparam [3:0] ST_END       = 4'd7;   // estimate fixed, drain and hand over
 
     reg  [3:0]          seq_state;
     reg  [7:0]          seq_job_tag;
@@ -125,13 +123,14 @@ module ajk_seq #(
     wire iter_drained = acc_last && (flooding || beat_iter_done);
     wire swap_now     = flooding && ((iter_drained && (!seq_chk_busy || chk_continue)) ||
                                      ((seq_state == ST_HOLD) && chk_continue));
+    wire snap_now     = flooding ? swap_now : iter_drained;
 
     assign seq_job_take   = host_job_valid && (seq_state == ST_IDLE);
     assign seq_busy       = (seq_state != ST_IDLE);
     assign seq_job_start  = (seq_state == ST_START);
     assign seq_flood_swap = swap_now;
     assign seq_layer_end  = acc_last && !flooding;
-    assign seq_snapshot   = (seq_state == ST_PRIOR_SNAP) || (seq_state == ST_SNAP);
+    assign seq_snapshot   = (seq_state == ST_START) || snap_now;
     assign seq_chk_start  = (seq_state == ST_PRIOR_CHK) || (seq_state == ST_CHK);
     assign seq_done_valid = (seq_state == ST_END) && all_idle && out_done_ready;
     assign beat_load      = seq_job_take && (host_job_error == AJK_JOB_OK);
@@ -139,7 +138,9 @@ module ajk_seq #(
 
     // JOB CONTROL
     // The next group is released in the cycle of the swap or layer end, so its
-    // first beat reads the new posteriors one cycle later.
+    // first beat reads the new posteriors one cycle later. The snapshot is taken
+    // in that same cycle, because the variable unit shows a snapshot the arrays
+    // as they are after a job start, swap or layer end of the same cycle.
     always @(*) begin
         case (seq_state)
             ST_START:    beat_go = flooding && !cap_zero;
@@ -163,9 +164,6 @@ module ajk_seq #(
                     end
                 end
                 ST_START: begin
-                    seq_state <= ST_PRIOR_SNAP;
-                end
-                ST_PRIOR_SNAP: begin
                     seq_state <= ST_PRIOR_CHK;
                 end
                 ST_PRIOR_CHK: begin
@@ -175,18 +173,15 @@ module ajk_seq #(
                     if (chk_end) begin
                         seq_state <= ST_END;
                     end else if (iter_drained) begin
-                        seq_state <= (!flooding || swap_now) ? ST_SNAP : ST_HOLD;
+                        seq_state <= snap_now ? ST_CHK : ST_HOLD;
                     end
                 end
                 ST_HOLD: begin
                     if (chk_end) begin
                         seq_state <= ST_END;
                     end else if (chk_continue) begin
-                        seq_state <= ST_SNAP;
+                        seq_state <= ST_CHK;
                     end
-                end
-                ST_SNAP: begin
-                    seq_state <= ST_CHK;
                 end
                 ST_CHK: begin
                     seq_state <= (seq_iter_run != seq_iter_end) ? ST_RUN : ST_WAIT_CHK;
@@ -356,7 +351,7 @@ module ajk_seq #(
                     osc_snap_prior <= 1'b0;
                 end else begin
                     osc_snap_valid <= seq_snapshot;
-                    osc_snap_prior <= (seq_state == ST_PRIOR_SNAP);
+                    osc_snap_prior <= (seq_state == ST_START);
                 end
             end
 

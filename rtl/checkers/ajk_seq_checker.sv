@@ -264,10 +264,10 @@ module ajk_seq_checker #(
     // START AND CHECKS
     a_start_budget: assert property (@(posedge clk) disable iff (!rst_n)
         seq_job_take && host_job_error == AJK_JOB_OK && !cfg_layered && cfg_iter_cap != 0 |->
-            ##1 seq_job_start ##1 (seq_snapshot && seq_rd_valid && first) ##1 seq_chk_start);
+            ##1 (seq_job_start && seq_snapshot) ##1 (seq_chk_start && seq_rd_valid && first));
 
-    a_start_then_snapshot: assert property (@(posedge clk) disable iff (!rst_n)
-        seq_job_start |=> seq_snapshot);
+    a_start_with_snapshot: assert property (@(posedge clk) disable iff (!rst_n)
+        seq_job_start |-> seq_snapshot);
 
     a_snapshot_then_check: assert property (@(posedge clk) disable iff (!rst_n)
         seq_snapshot |=> seq_chk_start);
@@ -292,8 +292,11 @@ module ajk_seq_checker #(
     a_layer_end_layered: assert property (@(posedge clk) disable iff (!rst_n)
         seq_layer_end |-> cfg_layered && drained);
 
-    a_swap_then_snapshot: assert property (@(posedge clk) disable iff (!rst_n)
-        seq_flood_swap |=> seq_snapshot);
+    a_swap_with_snapshot: assert property (@(posedge clk) disable iff (!rst_n)
+        seq_flood_swap |-> seq_snapshot);
+
+    a_snapshot_cause: assert property (@(posedge clk) disable iff (!rst_n)
+        seq_snapshot |-> seq_job_start || seq_flood_swap || (cfg_layered && seq_layer_end));
 
     a_acc_after_drain_flag: assert property (@(posedge clk) disable iff (!rst_n)
         vnu_acc_last |-> drain_wait);
