@@ -573,6 +573,7 @@ module tb_clu;
     end
 
     // CASES
+    int random_codes = 8;
     int cases_passed = 0;
     int cases_failed = 0;
 
@@ -620,6 +621,20 @@ module tb_clu;
         code_slot(0, 2, 0, 2);
         code_slot(0, 3, 0, 0);
         code_type(0, 0, 1, 3, 0, 2);
+    endtask
+
+    // Block 0 = 1 + x + x^2 carries both pairs: slot 1 is 1a of one cluster and 2b
+    // of the next.
+    task automatic code_chain_12x6();
+        code_begin("chain_12x6", 12, 6, 1, 3);
+        code_slot(0, 0, 0, 0);
+        code_slot(0, 0, 1, 0);
+        code_slot(0, 0, 2, 0);
+        code_slot(0, 1, 0, 0);
+        code_slot(0, 1, 0, 1);
+        code_slot(0, 1, 0, 3);
+        code_slot(0, 2, 0, 0);
+        code_type(0, 0, 1, 2, 0, 1);
     endtask
 
     // A cross-row type with a single rem2 slot, followed at once by a same-row type.
@@ -700,6 +715,100 @@ module tb_clu;
         code_slot(0, 1, 9, 10);
         code_type(0, 0, 1, 3, 0, 2);
     endtask
+
+    // Random legal codes: a type is drawn first (offset, pair slots), the rows are
+    // filled with other slots, and the model's commit rules decide. A rejected draw
+    // is drawn again.
+    function automatic bit code_random(int index);
+        for (int attempt = 0; attempt < 400; attempt++) begin
+            int l, m, rows, cols, max_cols, dx, dy, a_col, b_col;
+            int d[2];
+            int slot_col[2][8];
+            int slot_x[2][8];
+            int slot_y[2][8];
+            int pick[4];
+            bit same;
+            bit fold2 = (rnd() % 4 == 0);
+            if (fold2) begin
+                l = 12;
+                m = rnd_range(11, 12);
+            end else begin
+                do begin
+                    l = rnd_range(1, 12);
+                    m = rnd_range(1, 12);
+                end while (l * m > LANES);
+            end
+            same     = fold2 || (l * m > 72) || (rnd() % 2 == 0);
+            rows     = same ? 1 : 2;
+            max_cols = AJK_MAX_COLUMNS / (l * m);
+            if (max_cols > 8) max_cols = 8;
+            cols     = rnd_range(1, max_cols);
+            dx       = rnd_range(0, l - 1);
+            dy       = rnd_range(0, m - 1);
+            if (same && dx == 0 && dy == 0) continue;
+            a_col = rnd_range(0, cols - 1);
+            b_col = rnd_range(0, cols - 1);
+
+            // Pair slots: 2a and 2b on row R2, 1a and 1b offset by delta on row R1.
+            for (int r = 0; r < 2; r++) d[r] = 0;
+            for (int side = 0; side < 2; side++) begin
+                int x2 = rnd_range(0, l - 1);
+                int y2 = rnd_range(0, m - 1);
+                int row2 = same ? 0 : 1;
+                int col = side ? b_col : a_col;
+                slot_col[row2][d[row2]] = col;
+                slot_x[row2][d[row2]]   = x2;
+                slot_y[row2][d[row2]]   = y2;
+                pick[2 + side]          = d[row2];
+                d[row2]++;
+                slot_col[0][d[0]] = col;
+                slot_x[0][d[0]]   = (x2 + dx) % l;
+                slot_y[0][d[0]]   = (y2 + dy) % m;
+                pick[side]        = d[0];
+                d[0]++;
+            end
+
+            // Other slots, then a shuffle of every row.
+            for (int r = 0; r < rows; r++) begin
+                int target = rnd_range(d[r] > 2 ? d[r] : 2, 8);
+                while (d[r] < target) begin
+                    slot_col[r][d[r]] = rnd_range(0, cols - 1);
+                    slot_x[r][d[r]]   = rnd_range(0, l - 1);
+                    slot_y[r][d[r]]   = rnd_range(0, m - 1);
+                    d[r]++;
+                end
+                for (int k = d[r] - 1; k > 0; k--) begin
+                    int other = rnd_range(0, k);
+                    int col = slot_col[r][k];
+                    int x = slot_x[r][k];
+                    int y = slot_y[r][k];
+                    slot_col[r][k] = slot_col[r][other];
+                    slot_x[r][k]   = slot_x[r][other];
+                    slot_y[r][k]   = slot_y[r][other];
+                    slot_col[r][other] = col;
+                    slot_x[r][other]   = x;
+                    slot_y[r][other]   = y;
+                    for (int p = 0; p < 4; p++) begin
+                        bit on_row = (p < 2) ? (r == 0) : (r == (same ? 0 : 1));
+                        if (on_row && pick[p] == k) pick[p] = other;
+                        else if (on_row && pick[p] == other) pick[p] = k;
+                    end
+                end
+            end
+
+            code_begin($sformatf("random_%0d", index), l, m, rows, cols);
+            for (int r = 0; r < rows; r++) begin
+                for (int k = 0; k < d[r]; k++) code_slot(r, slot_col[r][k], slot_x[r][k], slot_y[r][k]);
+            end
+            code_type(0, same ? 0 : 1, pick[0], pick[1], pick[2], pick[3]);
+            if (code_commit() == 0) begin
+                $display("%s: lift %0d x %0d, %0d row(s), d %0d/%0d, slots %0d %0d %0d %0d, delta (%0d, %0d)",
+                         code_name, l, m, rows, d[0], d[rows-1], pick[0], pick[1], pick[2], pick[3], dx, dy);
+                return 1'b1;
+            end
+        end
+        return 1'b0;
+    endfunction
 
     // A pass cut off by the sequencer (a dropped iteration), then whole passes.
     task automatic drop_and_restart();
@@ -798,6 +907,7 @@ module tb_clu;
         if ($value$plusargs("seed=%d", seed)) rnd_state = 32'(seed) * 32'h9E37_79B9 + 32'h7F4A_7C15;
         if (rnd_state == 0) rnd_state = 1;
         if (!$value$plusargs("case=%s", only)) only = "";
+        void'($value$plusargs("random_codes=%d", random_codes));
 
         msg_beat_valid    = 1'b0;
         msg_beat_tag      = '0;
@@ -815,6 +925,10 @@ module tb_clu;
 
         if (only == "" || only == "same_row_12x6") begin
             code_same_row_12x6();
+            run_code(modes_default);
+        end
+        if (only == "" || only == "chain_12x6") begin
+            code_chain_12x6();
             run_code(modes_default);
         end
         if (only == "" || only == "cross_row_6x4") begin
@@ -840,6 +954,17 @@ module tb_clu;
         if (only == "" || only == "full_lanes_11x11") begin
             code_full_lanes();
             run_code(modes_default);
+        end
+        if (only == "" || only == "random") begin
+            for (int index = 0; index < random_codes; index++) begin
+                if (code_random(index)) begin
+                    run_code(modes_default);
+                end else begin
+                    $error("random_%0d: no legal code drawn", index);
+                    case_errors++;
+                    finish_case($sformatf("random_%0d", index));
+                end
+            end
         end
         if (only == "" || only == "drop_and_restart") begin
             drop_and_restart();
