@@ -124,7 +124,15 @@ module ajk_cnu_checker #(
         plain && !first |-> msg_beat_syndrome == word_syndrome)
     else $error("cnu: syndrome changed inside a word");
 
+    // The unit keeps the drain flag of a LAST beat only, so one anywhere else would be lost.
+    a_pass_last_on_last :
+    assert property (@(posedge clk) disable iff (!rst_n) plain && pass_last |-> last)
+    else $error("cnu: PASS_LAST on a beat that is not the last of its word");
+
     // SPACING
+    // A word emits in the d cycles after its LAST beat, so the next LAST must
+    // come at least d cycles later. For words issued on consecutive cycles this
+    // is the sequencer's start rule.
     a_spacing :
     assert property (@(posedge clk) disable iff (!rst_n) plain && last |-> spacing_wait == 0)
     else $error("cnu: LAST beat %0d cycles too early for the previous emit", $sampled(spacing_wait));
