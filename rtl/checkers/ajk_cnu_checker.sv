@@ -135,7 +135,8 @@ module ajk_cnu_checker #(
     // is the sequencer's start rule.
     a_spacing :
     assert property (@(posedge clk) disable iff (!rst_n) plain && last |-> spacing_wait == 0)
-    else $error("cnu: LAST beat %0d cycles too early for the previous emit", $sampled(spacing_wait));
+    else $error("cnu: LAST beat %0d cycles too early for the previous emit",
+                $sampled(spacing_wait));
 
     a_emitter_free :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -150,7 +151,8 @@ module ajk_cnu_checker #(
     // EMIT COUNT
     a_emit_window :
     assert property (@(posedge clk) disable iff (!rst_n) cnu_em_valid == (emits_left != 0))
-    else $error("cnu: emit valid %0b with %0d emits expected", $sampled(cnu_em_valid), $sampled(emits_left));
+    else $error("cnu: emit valid %0b with %0d emits expected", $sampled(cnu_em_valid),
+                $sampled(emits_left));
 
     a_pass_last :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -168,11 +170,13 @@ module ajk_cnu_checker #(
     else $error("cnu: stored message of -512 on a read beat");
 
     a_new_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n) cnu_em_valid |-> !has_full_scale(cnu_em_new))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cnu_em_valid |-> !has_full_scale(cnu_em_new))
     else $error("cnu: new message of -512");
 
     a_emit_old_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n) cnu_em_valid |-> !has_full_scale(cnu_em_old))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cnu_em_valid |-> !has_full_scale(cnu_em_old))
     else $error("cnu: emitted old message of -512");
 
 endmodule
