@@ -73,6 +73,8 @@ module ajk_cnu #(
                                 msg_beat_tag[AJK_TAG_TYPE_LSB+:AJK_TYPE_W]};
 
     // EXTRINSIC INPUT STAGE
+    // The subtraction works straight from the ports. It relies on the message
+    // unit driving its read beats from flops.
     wire [MSG_W-1:0]       cnu_v_in;
 
     generate
