@@ -34,7 +34,6 @@ module ajk_host_input (
     reg                     receiving_q;
     reg                     full_q;
     reg  [1:0]              beat_q;     // index of the next beat, saturating at 3
-    reg                     long_q;
     reg  [AJK_TAG_W-1:0]    tag_q;
     reg  [1:0]              error_q;
     reg  [AJK_MAX_ROWS-1:0] syndrome_q;
@@ -43,11 +42,12 @@ module ajk_host_input (
     wire accept = s_axis_synd_tvalid && ready;
 
     // BEAT POSITION
+    // The index saturates at 3 and a packet has at most 3 beats, so once a beat
+    // is past the end every later one is too, so the last beat alone shows a long packet.
     wire [1:0] beat_index    = receiving_q ? beat_q : 2'd0;
     wire [1:0] beats_needed  = cfg_rows[7:6] + {1'b0, (cfg_rows[5:0] != 6'd0)};
     wire [1:0] beat_final    = beats_needed - 1'b1;
     wire       beat_in_range = (beat_index < beats_needed);
-    wire       beat_long     = long_q || !beat_in_range;
     wire       beat_short    = (beat_index < beat_final);
 
     // bits past the last check are cleared
@@ -69,7 +69,6 @@ module ajk_host_input (
             receiving_q <= 1'b0;
             full_q      <= 1'b0;
             beat_q      <= 2'd0;
-            long_q      <= 1'b0;
             tag_q       <= {AJK_TAG_W{1'b0}};
             error_q     <= AJK_JOB_OK;
         end else begin
@@ -80,11 +79,10 @@ module ajk_host_input (
                 if (s_axis_synd_tlast) begin
                     receiving_q <= 1'b0;
                     full_q      <= 1'b1;
-                    long_q      <= 1'b0;
-                    error_q     <= beat_long ? AJK_JOB_LONG : (beat_short ? AJK_JOB_SHORT : AJK_JOB_OK);
+                    error_q     <= !beat_in_range ? AJK_JOB_LONG :
+                                   (beat_short ? AJK_JOB_SHORT : AJK_JOB_OK);
                 end else begin
                     receiving_q <= 1'b1;
-                    long_q      <= beat_long;
                 end
             end
         end
