@@ -214,7 +214,12 @@ signal                      from   width     meaning
 ``seq_done_error``          seq    2         packet error (no decode, no check)
 ``seq_osc_count``           seq    8·L·4     oscillation counts, fold layout
 ``out_done_ready``          out    1         out and the output buffers can take a job end
+``out_idle``                out    1         no check or packing in progress
 ==========================  =====  ========  ===========================================
+
+The sequencer takes the next job only while ``out_idle`` is 1, because the
+packing of the previous job still reads the posteriors and the last checked
+estimate.
 
 ``ajk_out`` keeps the snapshot under check apart from the last checked one,
 and packs the last checked one. Its residual weight goes with it.

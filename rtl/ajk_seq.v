@@ -66,6 +66,7 @@ module ajk_seq #(
     output reg  [1:0]               seq_done_error,
     output wire [8*LANES*4-1:0]     seq_osc_count,
     input  wire                     out_done_ready,
+    input  wire                     out_idle,
 
     // DRAIN
     input  wire                     msg_idle,
@@ -125,7 +126,9 @@ module ajk_seq #(
                                      ((seq_state == ST_HOLD) && chk_continue));
     wire snap_now     = flooding ? swap_now : iter_drained;
 
-    assign seq_job_take   = host_job_valid && (seq_state == ST_IDLE);
+    // The next job waits for the packing of the previous one, which still reads the
+    // posteriors and the last checked estimate.
+    assign seq_job_take   = host_job_valid && (seq_state == ST_IDLE) && out_idle;
     assign seq_busy       = (seq_state != ST_IDLE);
     assign seq_job_start  = (seq_state == ST_START);
     assign seq_flood_swap = swap_now;

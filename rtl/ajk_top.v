@@ -73,7 +73,6 @@ module ajk_top #(
     wire [8:0]                   cfg_columns;
     wire [2:0]                   cfg_plain_count;
     wire                         msg_sh_valid;
-    wire                         out_idle;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // CONFIGURATION
@@ -181,6 +180,7 @@ module ajk_top #(
     wire [1:0]                   seq_done_error;
     wire [OSC_BITS-1:0]          seq_osc_count;
     wire                         out_done_ready;
+    wire                         out_idle;
 
     wire                         out_res_valid;
     wire [63:0]                  out_res_status;
@@ -356,6 +356,7 @@ module ajk_top #(
         .seq_done_error    (seq_done_error),
         .seq_osc_count     (seq_osc_count),
         .out_done_ready    (out_done_ready),
+        .out_idle          (out_idle),
         .msg_idle          (msg_idle),
         .cnu_idle          (cnu_idle),
         .clu_idle          (clu_idle),
