@@ -39,6 +39,7 @@ module ajk_seq_checker #(
     input logic               seq_done_aborted,
     input logic [1:0]         seq_done_error,
     input logic               out_done_ready,
+    input logic               out_idle,
 
     input logic               msg_idle,
     input logic               cnu_idle,
@@ -232,7 +233,7 @@ module ajk_seq_checker #(
 
     // JOB HAND-OVER
     a_take_when_free: assert property (@(posedge clk) disable iff (!rst_n)
-        seq_job_take |-> host_job_valid && !seq_busy && !job_open);
+        seq_job_take |-> host_job_valid && !seq_busy && !job_open && out_idle);
 
     a_busy_after_take: assert property (@(posedge clk) disable iff (!rst_n)
         seq_job_take |=> seq_busy);
