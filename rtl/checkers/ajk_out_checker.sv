@@ -82,7 +82,8 @@ module ajk_out_checker #(
     else $error("out: check done longer than one cycle");
 
     a_resid_range :
-    assert property (@(posedge clk) disable iff (!rst_n) out_chk_done |-> out_chk_resid <= AJK_MAX_ROWS)
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_chk_done |-> int'(out_chk_resid) <= AJK_MAX_ROWS)
     else $error("out: residual weight %0d above the row limit", out_chk_resid);
 
     // JOB END
