@@ -170,26 +170,40 @@ module ajk_out_pack #(
     // WORD SELECT
     // The even select serves both folds, the odd select only S = 2. Lanes
     // that no legal configuration uses in a word are left out of its select.
-    reg [LANES*RAW_W-1:0] even_raw;
+    function even_reach;
+        input integer word_index;
+        input integer lane_index;
+        begin
+            even_reach = (lane_index < word_lanes(LANES, word_index)) ||
+                         ((word_index % 2 == 0) && (word_index / 2 < FOLD2_PAIRS) &&
+                          (lane_index < FOLD2_LANES));
+        end
+    endfunction
+
+    function odd_reach;
+        input integer word_index;
+        input integer lane_index;
+        begin
+            odd_reach = (word_index % 2 == 1) && (word_index / 2 < FOLD2_PAIRS) &&
+                        (lane_index < FOLD2_LANES);
+        end
+    endfunction
+
+    reg [LANES*RAW_W-1:0]     even_raw;
     reg [ODD_LANES*RAW_W-1:0] odd_raw;
-    integer               select_lane;
-    integer               select_word;
+    integer                   select_lane;
+    integer                   select_word;
 
     always @(*) begin
         even_raw = {(LANES * RAW_W) {1'b0}};
         odd_raw  = {(ODD_LANES * RAW_W) {1'b0}};
         for (select_word = 0; select_word < WORDS; select_word = select_word + 1) begin
             for (select_lane = 0; select_lane < LANES; select_lane = select_lane + 1) begin
-                if (((select_lane < word_lanes(LANES, select_word)) ||
-                     ((select_word % 2 == 0) && (select_word / 2 < FOLD2_PAIRS) &&
-                      (select_lane < FOLD2_LANES))) &&
-                    ({{(32 - STEP_W) {1'b0}}, even_index} == select_word)) begin
+                if (even_reach(select_word, select_lane) && (even_index == select_word[STEP_W-1:0])) begin
                     even_raw[select_lane*RAW_W+:RAW_W] =
                         word_raw[(select_word*LANES+select_lane)*RAW_W+:RAW_W];
                 end
-
-                if ((select_word % 2 == 1) && (select_word / 2 < FOLD2_PAIRS) &&
-                    (select_lane < FOLD2_LANES) && ({{(32 - STEP_W) {1'b0}}, odd_index} == select_word)) begin
+                if (odd_reach(select_word, select_lane) && (odd_index == select_word[STEP_W-1:0])) begin
                     odd_raw[select_lane*RAW_W+:RAW_W] =
                         word_raw[(select_word*LANES+select_lane)*RAW_W+:RAW_W];
                 end
