@@ -37,13 +37,14 @@ dv_sim = $(SIM) -f $(RTL_F) $(DV_CHECKERS) -f $(DV_TB_F) $(DV_MODEL_C) -Idv/mode
 
 $(DV_TEST_DIR)/%.status:
 	@mkdir -p $(@D)
-	@timeout $(DV_TEST_TIMEOUT) $(call dv_sim,$(call dv_test,$*),$(call dv_seed,$*),$(call dv_build,$*)) \
+	@start=$$(date +%s); \
+	timeout $(DV_TEST_TIMEOUT) $(call dv_sim,$(call dv_test,$*),$(call dv_seed,$*),$(call dv_build,$*)) \
 	  > $(DV_TEST_DIR)/$*.log 2>&1; \
 	status=$$?; \
 	if [ $$status -eq 124 ]; then echo "wall-clock limit of $(DV_TEST_TIMEOUT) s" >> $(DV_TEST_DIR)/$*.log; fi; \
 	if [ $$status -eq 0 ] && grep -q "^TEST PASSED $(call dv_test,$*)$$" $(DV_TEST_DIR)/$*.log; \
 	then echo pass > $@; else echo fail > $@; fi; \
-	echo "$* $$(cat $@)"
+	echo "$* $$(cat $@) in $$(( $$(date +%s) - start )) s"
 
 .PHONY: dv-test dv-run
 

@@ -56,7 +56,14 @@ class ajk_test_abort extends ajk_test;
           int offset = $urandom_range(400, 40);
           job = job_with_iterations(code, 40, 40_000, 1);
           job.expect_aborted = 1;
-          abort_at_offset(job, offset, job.tag);
+          // Every other job gets a second abort while the first is pending.
+          fork
+            abort_at_offset(job, offset, job.tag);
+            if (n % 2 == 1) begin
+              env.wait_cycles(job.data.size() + offset + $urandom_range(6, 1));
+              env.abort(job.tag);
+            end
+          join
           env.wait_drained();
           $display("abort %0d cycles after the last beat: iteration %0d", offset,
                    job.status_iterations());

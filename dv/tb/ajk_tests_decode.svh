@@ -246,6 +246,13 @@ class ajk_test_throughput extends ajk_test;
     if (stalls != 0)
       fail($sformatf("%s: the input stalled %0d cycles at one job every %0d cycles", code.name,
                      stalls, AJK_TB_JOB_INTERVAL));
+
+    // The same jobs back to back give the interval that the block sustains.
+    foreach (jobs[n]) jobs[n] = env.syndrome_job(code, jobs[n].syndrome);
+    env.send_all(jobs);
+    env.wait_drained();
+    $display("THROUGHPUT %s: back to back, one result every %0d cycles", code.name,
+             int'(jobs[count-1].result_cycle - jobs[0].result_cycle) / (count - 1));
   endtask
 
   virtual task body();

@@ -146,6 +146,16 @@ module tb;
     $finish;
   end
 
+  // Assertions start after the first clock edge. A flop whose reset input already starts low
+  // sees no reset edge in simulation, so it keeps its random start value until that edge, where
+  // hardware would hold it in reset from the start.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
   // CYCLE WATCHDOG
   always @(posedge clk) begin
     if (watchdog_cycles != 0 && clk_if.cycle > watchdog_cycles) begin
