@@ -25,7 +25,7 @@ module ajk_out_pack #(
     input  wire                     pack_zero,     // with pack_start, an all-zero record
     output reg                      pack_busy,
     output wire                     pack_last,     // the record is complete after this cycle
-    output reg  [288*FIELD_W-1:0]   pack_record    // per column: correction on top, soft field below
+    output reg  [288*FIELD_W-1:0]   pack_record    // per column: correction, then the soft field
 );
 
 `include "ajk_defs.vh"
@@ -199,11 +199,13 @@ module ajk_out_pack #(
         odd_raw  = {(ODD_LANES * RAW_W) {1'b0}};
         for (select_word = 0; select_word < WORDS; select_word = select_word + 1) begin
             for (select_lane = 0; select_lane < LANES; select_lane = select_lane + 1) begin
-                if (even_reach(select_word, select_lane) && (even_index == select_word[STEP_W-1:0])) begin
+                if (even_reach(select_word, select_lane) &&
+                    (even_index == select_word[STEP_W-1:0])) begin
                     even_raw[select_lane*RAW_W+:RAW_W] =
                         word_raw[(select_word*LANES+select_lane)*RAW_W+:RAW_W];
                 end
-                if (odd_reach(select_word, select_lane) && (odd_index == select_word[STEP_W-1:0])) begin
+                if (odd_reach(select_word, select_lane) &&
+                    (odd_index == select_word[STEP_W-1:0])) begin
                     odd_raw[select_lane*RAW_W+:RAW_W] =
                         word_raw[(select_word*LANES+select_lane)*RAW_W+:RAW_W];
                 end

@@ -66,7 +66,8 @@ module ajk_out_checker #(
 
     // CHECK FRAMING
     a_start_when_free :
-    assert property (@(posedge clk) disable iff (!rst_n) seq_chk_start |-> !check_open && !out_chk_busy)
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seq_chk_start |-> !check_open && !out_chk_busy)
     else $error("out: check started while another is in flight");
 
     a_done_framed :
@@ -74,7 +75,8 @@ module ajk_out_checker #(
     else $error("out: check done without a check in flight");
 
     a_check_latency :
-    assert property (@(posedge clk) disable iff (!rst_n) seq_chk_start |-> ##[1:CHECK_LAT] out_chk_done)
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seq_chk_start |-> ##[1:CHECK_LAT] out_chk_done)
     else $error("out: check not done within %0d cycles", CHECK_LAT);
 
     a_done_pulse :
@@ -93,7 +95,8 @@ module ajk_out_checker #(
 
     a_end_after_check :
     assert property (@(posedge clk) disable iff (!rst_n)
-        seq_done_valid && seq_done_error == AJK_JOB_OK |-> out_chk_done || (check_seen && !check_open))
+        seq_done_valid && seq_done_error == AJK_JOB_OK |->
+            out_chk_done || (check_seen && !check_open))
     else $error("out: decoded job ended without a completed check");
 
     a_abort_not_converged :
@@ -159,7 +162,8 @@ module ajk_out_checker #(
     a_error_result :
     assert property (@(posedge clk) disable iff (!rst_n)
         out_res_valid && status_error != AJK_JOB_OK |->
-            !status_converged && status_iter == 0 && status_resid == 0 && out_res_correction == '0 &&
+            !status_converged && status_iter == 0 && status_resid == 0 &&
+            out_res_correction == '0 &&
             (SOFT_OUTPUT_ENABLE == 0 || out_soft_record == '0))
     else $error("out: packet error job with a nonzero result");
 
