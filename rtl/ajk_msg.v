@@ -52,8 +52,9 @@ module ajk_msg #(
 `include "ajk_defs.vh"
 
     localparam integer BANKS   = 2;
-    localparam integer PLANES  = (CLUSTER_ENABLE != 0) ? 2 : 1;
-    localparam integer RAMS    = BANKS * 2;
+    localparam integer PLANES  = 2;
+    localparam integer BUILT   = (CLUSTER_ENABLE != 0) ? PLANES : 1;  // planes with a RAM
+    localparam integer RAMS    = BANKS * PLANES;
     localparam integer DEPTH   = AJK_EDGE_DEPTH;
     localparam integer GROT_W  = AJK_GROT_W;
     localparam integer ROT_W   = AJK_ROT_W;
@@ -74,21 +75,23 @@ module ajk_msg #(
     wire [RAMS-1:0]  ram_read;
     wire [RAMS-1:0]  ram_write;
     wire [MSG_W-1:0] ram_rdata [0:RAMS-1];
-    wire [MSG_W-1:0] wr_msg    [0:1];
+    wire [MSG_W-1:0] wr_msg    [0:PLANES-1];
 
     assign wr_msg[0] = vnu_wr_msg0;
     assign wr_msg[1] = vnu_wr_msg1;
 
     generate
         for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-            for (plane = 0; plane < 2; plane = plane + 1) begin : g_plane
-                localparam integer RAM = bank * 2 + plane;
+            for (plane = 0; plane < PLANES; plane = plane + 1) begin : g_plane
+                localparam integer RAM     = bank * PLANES + plane;
+                localparam [0:0]   BANK_ID = bank;
 
-                assign ram_read[RAM]  = seq_rd_valid && (seq_bank == bank[0]);
-                assign ram_write[RAM] = vnu_wr_valid && vnu_wr_plane_en[plane] &&
-                                        (seq_bank != bank[0]);
+                wire read_bank = (seq_bank == BANK_ID);
 
-                if (plane < PLANES) begin : g_ram
+                assign ram_read[RAM]  = seq_rd_valid && read_bank;
+                assign ram_write[RAM] = vnu_wr_valid && vnu_wr_plane_en[plane] && !read_bank;
+
+                if (plane < BUILT) begin : g_ram
                     ajk_ram_sp #(
                         .DEPTH(DEPTH),
                         .WIDTH(MSG_W)
@@ -96,7 +99,7 @@ module ajk_msg #(
                         .clk       (clk),
                         .ram_enable(ram_read[RAM] || ram_write[RAM]),
                         .ram_write (ram_write[RAM]),
-                        .ram_addr  (ram_write[RAM] ? vnu_wr_entry : seq_rd_entry),
+                        .ram_addr  (read_bank ? seq_rd_entry : vnu_wr_entry),
                         .ram_wdata (wr_msg[plane]),
                         .ram_rdata (ram_rdata[RAM])
                     );
@@ -155,8 +158,8 @@ module ajk_msg #(
     // BEAT STAGE
     // Stored messages of a job's first iteration were never written in that
     // job, so they are replaced by 0 here.
-    wire [MSG_W-1:0] old0_ram = bank_ram ? ram_rdata[2] : ram_rdata[0];
-    wire [MSG_W-1:0] old1_ram = bank_ram ? ram_rdata[3] : ram_rdata[1];
+    wire [MSG_W-1:0] old0_ram = bank_ram ? ram_rdata[PLANES] : ram_rdata[0];
+    wire [MSG_W-1:0] old1_ram = bank_ram ? ram_rdata[PLANES+1] : ram_rdata[1];
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
