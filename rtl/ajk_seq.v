@@ -90,7 +90,6 @@ module ajk_seq #(
     localparam [3:0] ST_END       = 4'd7;   // estimate fixed, drain and hand over
 
     reg  [3:0]          seq_state;
-    reg  [7:0]          seq_job_tag;
     reg                 seq_job_bad;            // packet error, not decoded
     reg  [ITER_W-1:0]   seq_iter_run;           // iteration issued last
     reg  [ITER_W-1:0]   seq_iter_end;           // iteration drained last
@@ -252,7 +251,7 @@ module ajk_seq #(
     // A request counts only for a check that completes in a later cycle, and
     // only while the job's final check is still to come.
     wire abort_take = host_abort_valid && seq_busy && !seq_job_bad &&
-                      (seq_state != ST_END) && !chk_end && (host_abort_tag == seq_job_tag);
+                      (seq_state != ST_END) && !chk_end && (host_abort_tag == seq_done_tag);
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -267,14 +266,12 @@ module ajk_seq #(
     // JOB RECORD
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            seq_job_tag      <= 8'd0;
             seq_job_bad      <= 1'b0;
             seq_done_tag     <= 8'd0;
             seq_done_iter    <= 8'd0;
             seq_done_aborted <= 1'b0;
             seq_done_error   <= 2'd0;
         end else if (seq_job_take) begin
-            seq_job_tag      <= host_job_tag;
             seq_job_bad      <= (host_job_error != AJK_JOB_OK);
             seq_done_tag     <= host_job_tag;
             seq_done_iter    <= 8'd0;
