@@ -53,6 +53,7 @@ module ajk_host_checker #(
     input logic                 seq_busy,
     input logic                 host_abort_valid,
     input logic                 out_res_valid,
+    input logic [63:0]          out_res_status,
     input logic [287:0]         out_res_correction,
     input logic                 host_res_ready,
     input logic                 out_soft_valid,
@@ -149,6 +150,8 @@ module ajk_host_checker #(
     logic        res_first;
     logic [6:0]  soft_expect;
     logic [6:0]  soft_count;
+    logic [7:0]  res_tag;
+    logic [7:0]  soft_tag;
 
     wire aw_fire   = s_axil_awvalid && s_axil_awready;
     wire w_fire    = s_axil_wvalid && s_axil_wready;
@@ -172,14 +175,22 @@ module ajk_host_checker #(
             res_first     <= 1'b1;
             soft_expect   <= 7'd0;
             soft_count    <= 7'd0;
+            res_tag       <= 8'd0;
+            soft_tag      <= 8'd0;
         end else begin
             writes_open <= writes_open + {1'b0, aw_fire} - {1'b0, b_fire};
             reads_open  <= reads_open + {1'b0, ar_fire} - {1'b0, r_fire};
             if (regs_commit_start) committing <= 1'b1;
             else if (commit_done) committing <= 1'b0;
             commit_cycles <= committing ? commit_cycles + 1 : 0;
-            if (out_res_valid) res_expect <= res_beats;
-            if (out_soft_valid) soft_expect <= soft_beats;
+            if (out_res_valid) begin
+                res_expect <= res_beats;
+                res_tag    <= out_res_status[7:0];
+            end
+            if (out_soft_valid) begin
+                soft_expect <= soft_beats;
+                soft_tag    <= out_res_status[7:0];
+            end
             if (res_fire) begin
                 res_count <= m_axis_res_tlast ? 3'd0 : res_count + 3'd1;
                 res_first <= m_axis_res_tlast;
@@ -272,6 +283,19 @@ module ajk_host_checker #(
         m_axis_res_tvalid && res_first |-> m_axis_res_tdata[7:0] == m_axis_res_tuser);
     a_res_length: assert property (@(posedge clk) disable iff (!rst_n)
         res_fire |-> m_axis_res_tlast == (res_count + 3'd1 == res_expect));
+    a_status_reserved: assert property (@(posedge clk) disable iff (!rst_n)
+        out_res_valid |-> out_res_status[63:33] == 31'd0 && out_res_status[15:12] == 4'd0 &&
+                          out_res_status[11:10] != 2'd3);
+    a_status_converged: assert property (@(posedge clk) disable iff (!rst_n)
+        out_res_valid && out_res_status[11:10] == 2'd0 |->
+            out_res_status[8] == (out_res_status[32:24] == 9'd0) &&
+            !(out_res_status[8] && out_res_status[9]));
+    a_status_packet_error: assert property (@(posedge clk) disable iff (!rst_n)
+        out_res_valid && out_res_status[11:10] != 2'd0 |->
+            out_res_status[32:16] == 17'd0 && out_res_status[9:8] == 2'd0 &&
+            out_res_correction == 288'd0);
+    a_res_tag: assert property (@(posedge clk) disable iff (!rst_n)
+        m_axis_res_tvalid |-> m_axis_res_tuser == res_tag);
     a_res_not_ready_full: assert property (@(posedge clk) disable iff (!rst_n)
         m_axis_res_tvalid |-> !host_res_ready);
 
@@ -288,10 +312,12 @@ module ajk_host_checker #(
                     $stable(m_axis_soft_tlast));
             a_soft_tag_steady: assert property (@(posedge clk) disable iff (!rst_n)
                 soft_fire && !m_axis_soft_tlast |=> $stable(m_axis_soft_tuser));
+            a_soft_tag: assert property (@(posedge clk) disable iff (!rst_n)
+                m_axis_soft_tvalid |-> m_axis_soft_tuser == soft_tag);
             a_soft_length: assert property (@(posedge clk) disable iff (!rst_n)
                 soft_fire |-> m_axis_soft_tlast == (soft_count + 7'd1 == soft_expect));
         end else begin : g_no_soft
-            wire unused_soft = ^{m_axis_soft_tdata, m_axis_soft_tuser, soft_expect};
+            wire unused_soft = ^{m_axis_soft_tdata, m_axis_soft_tuser, soft_expect, soft_tag};
 
             a_soft_silent: assert property (@(posedge clk) disable iff (!rst_n)
                 !m_axis_soft_tvalid);
