@@ -3,21 +3,21 @@
 module ajk_boxplus (
     input  wire signed [9:0] box_a,
     input  wire signed [9:0] box_b,
-    output reg  signed [9:0] box_out
+    output wire signed [9:0] box_out
 );
 
-    localparam signed [12:0] LLR_MAX = 13'sd511;
-
     // MAGNITUDES
-    wire        [9:0]  magnitude_a = box_a[9] ? -box_a : box_a;
-    wire        [9:0]  magnitude_b = box_b[9] ? -box_b : box_b;
-    wire        [9:0]  magnitude_min = (magnitude_a < magnitude_b) ? magnitude_a : magnitude_b;
-    wire               sign_flip = box_a[9] ^ box_b[9];
-
-    wire signed [10:0] sum  = box_a + box_b;
-    wire signed [10:0] diff = box_a - box_b;
-    wire        [10:0] sum_distance  = sum[10] ? -sum : sum;
-    wire        [10:0] diff_distance = diff[10] ? -diff : diff;
+    // |a + b| and |a - b| are the sum and the difference of the magnitudes in some
+    // order, so both come from unsigned adders and the result is the sign times
+    // min + f(sum) - f(difference) whatever the signs are.
+    wire [9:0]  magnitude_a = box_a[9] ? -box_a : box_a;
+    wire [9:0]  magnitude_b = box_b[9] ? -box_b : box_b;
+    wire        a_smaller   = magnitude_a < magnitude_b;
+    wire [9:0]  magnitude_min = a_smaller ? magnitude_a : magnitude_b;
+    wire [10:0] magnitude_sum = {1'b0, magnitude_a} + {1'b0, magnitude_b};
+    wire [10:0] magnitude_diff = a_smaller ? {1'b0, magnitude_b} - {1'b0, magnitude_a} :
+                                             {1'b0, magnitude_a} - {1'b0, magnitude_b};
+    wire        sign_flip   = box_a[9] ^ box_b[9];
 
     // CORRECTION
     wire [2:0] corr_sum;
@@ -26,30 +26,25 @@ module ajk_boxplus (
     ajk_corr #(
         .WIDTH(11)
     ) u_corr_sum (
-        .corr_distance(sum_distance),
+        .corr_distance(magnitude_sum),
         .corr_value   (corr_sum)
     );
 
     ajk_corr #(
         .WIDTH(11)
     ) u_corr_diff (
-        .corr_distance(diff_distance),
+        .corr_distance(magnitude_diff),
         .corr_value   (corr_diff)
     );
 
-    // COMBINE AND SATURATE
-    wire signed [12:0] signed_min = sign_flip ? -$signed({3'b000, magnitude_min}) :
-                                                $signed({3'b000, magnitude_min});
-    wire signed [12:0] combined = signed_min + $signed({10'd0, corr_sum}) - $signed({10'd0, corr_diff});
+    // COMBINE
+    // The magnitude lies in [min - 6, min], so it never leaves the message range
+    // unless an input carries -512, which is clipped here.
+    wire signed [11:0] magnitude = $signed({2'b00, magnitude_min}) + $signed({9'd0, corr_sum})
+                                 - $signed({9'd0, corr_diff});
+    wire signed [11:0] magnitude_clipped = (magnitude > 12'sd511) ? 12'sd511 : magnitude;
+    wire signed [11:0] combined = sign_flip ? -magnitude_clipped : magnitude_clipped;
 
-    always @(*) begin
-        if (combined > LLR_MAX) begin
-            box_out = 10'sd511;
-        end else if (combined < -LLR_MAX) begin
-            box_out = -10'sd511;
-        end else begin
-            box_out = combined[9:0];
-        end
-    end
+    assign box_out = combined[9:0];
 
 endmodule
