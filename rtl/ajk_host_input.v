@@ -42,8 +42,8 @@ module ajk_host_input (
     wire accept = s_axis_synd_tvalid && ready;
 
     // BEAT POSITION
-    // The index saturates at 3 and a packet has at most 3 beats, so once a beat
-    // is past the end every later one is too, so the last beat alone shows a long packet.
+    // The index saturates at 3 and a packet needs at most 3 beats. Once a beat is
+    // past the end every later one is too, so the last beat alone shows a long packet.
     wire [1:0] beat_index    = receiving_q ? beat_q : 2'd0;
     wire [1:0] beats_needed  = cfg_rows[7:6] + {1'b0, (cfg_rows[5:0] != 6'd0)};
     wire [1:0] beat_final    = beats_needed - 1'b1;
