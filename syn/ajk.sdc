@@ -9,12 +9,13 @@ set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # PORT TIMING
 # Every port has its own minimum and maximum delay. The maximum leaves the
-# block 70 % of the period on each side. The minimum is the hold margin that
-# a neighbouring flop-to-port path is assumed to give.
+# block 70 % of the period on each side. The minimum is the shortest delay
+# that the neighbouring logic is assumed to add outside the block, which the
+# hold checks at the ports rest on.
 set input_max_delay  [expr {0.30 * $clock_period}]
 set input_min_delay  [expr {0.05 * $clock_period}]
 set output_max_delay [expr {0.30 * $clock_period}]
-set output_min_delay [expr {-0.05 * $clock_period}]
+set output_min_delay [expr {0.02 * $clock_period}]
 
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
 
