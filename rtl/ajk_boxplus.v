@@ -42,9 +42,8 @@ module ajk_boxplus (
     // unless an input carries -512, which is clipped here.
     wire signed [11:0] magnitude = $signed({2'b00, magnitude_min}) + $signed({9'd0, corr_sum})
                                  - $signed({9'd0, corr_diff});
-    wire signed [11:0] magnitude_clipped = (magnitude > 12'sd511) ? 12'sd511 : magnitude;
-    wire signed [11:0] combined = sign_flip ? -magnitude_clipped : magnitude_clipped;
+    wire signed [9:0]  magnitude_clipped = (magnitude > 12'sd511) ? 10'sd511 : magnitude[9:0];
 
-    assign box_out = combined[9:0];
+    assign box_out = sign_flip ? -magnitude_clipped : magnitude_clipped;
 
 endmodule
