@@ -73,7 +73,6 @@ module ajk_host_regs #(
     localparam integer WEIGHT_FIELD_W = 2 * AJK_WEIGHT_W;
     localparam         HAS_CLUSTER   = (CLUSTER_ENABLE != 0);
 
-    localparam integer STAT_COMMITTING = 3;  // STATUS.COMMITTING
     localparam integer WR_DATA_W       = 19;  // highest field bit of any register, plus one
 
     localparam [1:0] RESP_OKAY   = 2'b00;
@@ -381,7 +380,7 @@ module ajk_host_regs #(
                 rd_data[AJK_STAT_ENABLED]    = enable_q;
                 rd_data[AJK_STAT_IDLE]       = host_idle;
                 rd_data[AJK_STAT_BUSY]       = seq_busy;
-                rd_data[STAT_COMMITTING]     = committing;
+                rd_data[AJK_STAT_COMMITTING] = committing;
                 rd_data[AJK_STAT_ERR_LSB+:4] = error_q;
             end
             SEL_GEOMETRY: begin

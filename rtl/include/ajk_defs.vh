@@ -102,6 +102,7 @@ localparam integer AJK_CTRL_ATAG_LSB  = 8;
 localparam integer AJK_STAT_ENABLED   = 0;
 localparam integer AJK_STAT_IDLE      = 1;
 localparam integer AJK_STAT_BUSY      = 2;
+localparam integer AJK_STAT_COMMITTING = 3;
 localparam integer AJK_STAT_ERR_LSB   = 4;
 
 // GEOMETRY fields
