@@ -199,8 +199,9 @@ module ajk_vnu #(
     endgenerate
 
     // DAMP STAGE
-    // A plane that carries no message gets weight 0, so its contribution is 0.
-    // In flooding the old message weight is 0 for the same reason.
+    // A plane that carries no message is cleared along with its weight, and
+    // the old message is cleared in flooding, so their contributions are 0
+    // and unknown values on an idle plane never reach the sum.
     reg                valid_damp;
     reg                last_damp;
     reg [WORD_IDX-1:0] word_damp;
@@ -208,8 +209,6 @@ module ajk_vnu #(
     reg [ROT_W-1:0]    lane_rot_damp;
     reg [WEIGHT_W-1:0] weight0_damp;
     reg [WEIGHT_W-1:0] weight1_damp;
-    reg [WEIGHT_W-1:0] weight_old0_damp;
-    reg [WEIGHT_W-1:0] weight_old1_damp;
     reg [MSG_W-1:0]    old0_damp;
     reg [MSG_W-1:0]    old1_damp;
 
@@ -223,20 +222,18 @@ module ajk_vnu #(
 
     always @(posedge clk) begin
         if (em_valid) begin
-            last_damp        <= em_pass_last;
-            word_damp        <= em_post_word;
-            group_rot_damp   <= em_group_rot;
-            lane_rot_damp    <= em_lane_rot;
-            weight0_damp     <= em_plane_en[0] ? em_weight0 : {WEIGHT_W{1'b0}};
-            weight1_damp     <= em_plane_en[1] ? em_weight1 : {WEIGHT_W{1'b0}};
-            weight_old0_damp <= (em_plane_en[0] && cfg_layered) ? em_weight0 : {WEIGHT_W{1'b0}};
-            weight_old1_damp <= (em_plane_en[1] && cfg_layered) ? em_weight1 : {WEIGHT_W{1'b0}};
-            old0_damp        <= em_old0;
-            old1_damp        <= em_old1;
-            vnu_wr_entry     <= em_entry;
-            vnu_wr_plane_en  <= em_plane_en;
-            vnu_wr_msg0      <= mu0_em;
-            vnu_wr_msg1      <= mu1_em;
+            last_damp       <= em_pass_last;
+            word_damp       <= em_post_word;
+            group_rot_damp  <= em_group_rot;
+            lane_rot_damp   <= em_lane_rot;
+            weight0_damp    <= em_plane_en[0] ? em_weight0 : {WEIGHT_W{1'b0}};
+            weight1_damp    <= em_plane_en[1] ? em_weight1 : {WEIGHT_W{1'b0}};
+            old0_damp       <= (em_plane_en[0] && cfg_layered) ? em_old0 : {MSG_W{1'b0}};
+            old1_damp       <= (em_plane_en[1] && cfg_layered) ? em_old1 : {MSG_W{1'b0}};
+            vnu_wr_entry    <= em_entry;
+            vnu_wr_plane_en <= em_plane_en;
+            vnu_wr_msg0     <= em_plane_en[0] ? mu0_em : {MSG_W{1'b0}};
+            vnu_wr_msg1     <= em_plane_en[1] ? mu1_em : {MSG_W{1'b0}};
         end
     end
 
@@ -262,8 +259,8 @@ module ajk_vnu #(
 
             assign product0     = $signed(weight0_damp) * mu0 + PROD_HALF;
             assign product1     = $signed(weight1_damp) * mu1 + PROD_HALF;
-            assign product_old0 = $signed(weight_old0_damp) * old0 + PROD_HALF;
-            assign product_old1 = $signed(weight_old1_damp) * old1 + PROD_HALF;
+            assign product_old0 = $signed(weight0_damp) * old0 + PROD_HALF;
+            assign product_old1 = $signed(weight1_damp) * old1 + PROD_HALF;
 
             assign weighted0_damp[lane*LLR_W+:LLR_W] =
                 sat_llr(product0[PROD_W-1:AJK_WEIGHT_FRAC]);
