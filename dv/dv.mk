@@ -77,3 +77,13 @@ SEED     ?= 1
 dv-run:
 	@mkdir -p $(DV_TEST_DIR)
 	set -o pipefail; $(call dv_sim,$(TEST),$(SEED),$(DV_BUILD)) 2>&1 | tee $(DV_TEST_DIR)/$(TEST).log
+
+# The same testbench in Verilator, for line and branch coverage:
+# make dv-verilate DV_BUILD=default DV_VL_FLAGS=--coverage, then run Vtb +TEST=NAME
+DV_VL_DIR   := $(BUILD)/verilator
+DV_VL_FLAGS ?=
+.PHONY: dv-verilate
+dv-verilate:
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(DV_VL_FLAGS) \
+	  -Mdir $(DV_VL_DIR)/$(DV_BUILD) -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
+	  -f $(RTL_F) $(DV_CHECKERS) -f $(DV_TB_F) $(DV_MODEL_C) --top-module tb $(DV_PARAMS_$(DV_BUILD))

@@ -229,6 +229,7 @@ class ajk_test_reconfig_soft_waiting extends ajk_test;
       env.send(job);
       wait_idle();
       env.wait_cycles(100);
+      if (job.got_result && job.got_soft) fail("the held record was taken before reconfiguration");
       env.program_ok(round == 0 ? second : first);
       list.delete();
       for (int n = 0; n < 3; n++) list.push_back(env.random_job(round == 0 ? second : first, 20_000));

@@ -161,6 +161,13 @@ class ajk_test_output_backpressure extends ajk_test;
         env.send_all(jobs);
       join_none
       env.wait_cycles(3_000);
+
+      // One job each in the output buffers, the core and the input buffer; the fourth waits.
+      if (jobs[2].last_beat_cycle == 0 || jobs[3].first_beat_cycle != 0)
+        fail($sformatf("with the outputs held, %0d of 4 jobs were accepted",
+                       int'(jobs[0].last_beat_cycle != 0) + int'(jobs[1].last_beat_cycle != 0) +
+                       int'(jobs[2].last_beat_cycle != 0) + int'(jobs[3].first_beat_cycle != 0)));
+      expect_status_bits(0, 1, "with the outputs held");
       env.res_mon.hold  = 0;
       env.soft_mon.hold = 0;
       env.wait_drained();
