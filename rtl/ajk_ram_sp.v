@@ -89,14 +89,18 @@ module ajk_ram_sp #(
             reg [WIDTH-1:0] mem[0:DEPTH-1];
             reg [WIDTH-1:0] rdata_q;
 
+            // Read data is driven unknown in every cycle that does not follow a
+            // read, as the macros do, so that a reader relying on held data
+            // fails in simulation.
             always @(posedge clk) begin
-                if (ram_enable) begin
-                    if (ram_write) begin
-                        mem[ram_addr] <= ram_wdata;
-                        rdata_q       <= {WIDTH{1'bx}};
-                    end else begin
-                        rdata_q <= mem[ram_addr];
-                    end
+                if (ram_enable && !ram_write) begin
+                    rdata_q <= mem[ram_addr];
+                end else begin
+                    rdata_q <= {WIDTH{1'bx}};
+                end
+
+                if (ram_enable && ram_write) begin
+                    mem[ram_addr] <= ram_wdata;
                 end
             end
 
