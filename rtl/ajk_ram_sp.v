@@ -90,8 +90,8 @@ module ajk_ram_sp #(
             reg [WIDTH-1:0] rdata_q;
 
             // Read data is driven unknown in every cycle that does not follow a
-            // read, as the macros do, so that a reader relying on held data
-            // fails in simulation.
+            // read, as in the macro models, so that a reader relying on held
+            // data fails in simulation.
             always @(posedge clk) begin
                 if (ram_enable && !ram_write) begin
                     rdata_q <= mem[ram_addr];
