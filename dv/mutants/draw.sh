@@ -8,76 +8,102 @@ count=${1:?count}
 seed_name=${2:?seed name}
 table=dv/mutants/mutants.tsv
 
+# Shared arithmetic modules count as datapath. The RAM wrapper, the reset synchronizer and the
+# top-level wiring are left out.
 control_files=$(ls rtl/ajk_host*.v rtl/ajk_seq*.v)
-datapath_files=$(ls rtl/ajk_msg*.v rtl/ajk_vnu*.v rtl/ajk_cnu*.v rtl/ajk_clu*.v rtl/ajk_out*.v)
+datapath_files=$(ls rtl/ajk_msg*.v rtl/ajk_shift.v rtl/ajk_vnu*.v rtl/ajk_cnu*.v \
+    rtl/ajk_boxplus.v rtl/ajk_maxstar.v rtl/ajk_corr.v rtl/ajk_clu*.v rtl/ajk_out*.v)
 
-# OPERATORS, tried in this order from a position chosen by the line number
+# OPERATORS as old@new, tried in this order from a position chosen by the line number
 operators=(
-    ' == | != '
-    ' != | == '
-    ' && | || '
-    ' || | && '
-    ' + | - '
-    ' - | + '
-    "1'b1|1'b0"
-    "1'b0|1'b1"
-    ' < | <= '
-    ' > | >= '
-    ' >>> | >> '
-    ' & | | '
-    ' ? | ? !'
+    ' == @ != '
+    ' != @ == '
+    ' && @ || '
+    ' || @ && '
+    ' + @ - '
+    ' - @ + '
+    "1'b1@1'b0"
+    "1'b0@1'b1"
+    ' < @ <= '
+    ' > @ >= '
+    ' >>> @ >> '
+    ' & @ | '
+    ' ? @ ? !'
 )
 
-# CANDIDATE LINES: logic only, no declarations, comments or assertions
+# CANDIDATE LINES: logic only, no declarations, loop headers, comments or assertions, with an
+# operator in the code before any trailing comment. Lines already in the table are skipped.
 candidates() {
-    grep -nE "(assign |<=|=)" $1 /dev/null \
-        | grep -vE ':[0-9]+:\s*(//|input|output|wire|reg|localparam|parameter|integer|genvar|`)' \
-        | grep -vE 'assert|cover|\$display' \
-        | grep -E " == | != | && | \|\| | \+ | - |1'b1|1'b0| < | > | >>> | & | \? "
+    local file number text code
+    grep -nE "=" $1 /dev/null | while IFS= read -r hit; do
+        file=${hit%%:*}
+        number=${hit#*:}
+        number=${number%%:*}
+        text=${hit#*:*:}
+        code=${text%%//*}
+        [[ $code =~ ^[[:space:]]*(input|output|wire|reg|localparam|parameter|integer|genvar|for[[:space:]]*\(|\`) ]] && continue
+        [[ $code =~ (assert|cover|\$display) ]] && continue
+        [[ $code =~ (\ ==\ |\ !=\ |\ \&\&\ |\ \|\|\ |\ \+\ |\ -\ |1\'b1|1\'b0|\ \<\ |\ \>\ |\ \>\>\>\ |\ \&\ |\ \?\ ) ]] || continue
+        [[ -n ${drawn["$file:$number"]:-} ]] && continue
+        printf '%s:%s:%s\n' "$file" "$number" "$text"
+    done
 }
 
+# The first operator found in the code part, from the line's own starting point
 mutate() {
-    local text=$1 number=$2 index op from to
+    local text=$1 number=$2 code comment index op from to
+    code=${text%%//*}
+    comment=${text:${#code}}
     for ((step = 0; step < ${#operators[@]}; step++)); do
         index=$(( (number + step) % ${#operators[@]} ))
         op=${operators[$index]}
-        from=${op%%|*}
-        to=${op#*|}
-        if [[ "$text" == *"$from"* ]]; then
-            printf '%s\t%s\n' "$from" "${text/"$from"/"$to"}"
+        from=${op%%@*}
+        to=${op#*@}
+        if [[ "$code" == *"$from"* ]]; then
+            printf '%s%s\n' "${code/"$from"/"$to"}" "$comment"
             return 0
         fi
     done
     return 1
 }
 
-# TEST that each unit's mutants run against
+# TEST that each unit's mutants run against, refined by hand in the table before the first run
 catching_test() {
     case $1 in
         rtl/ajk_host_commit*) echo commit_rules ;;
-        rtl/ajk_host_regs*)   echo register_access ;;
+        rtl/ajk_host_regs*)   echo reg_access ;;
         rtl/ajk_host_input*)  echo packet_errors ;;
+        rtl/ajk_host_output*) echo output_backpressure ;;
+        rtl/ajk_host.v)       echo stress ;;
         rtl/ajk_clu*)         echo cluster_one_type ;;
         *)                    echo decode_gross ;;
     esac
 }
 
-seed_stream() { yes "$seed_name" | head -c 1000000; }
+# Named random source for shuf
+seed_stream() { yes "$seed_name/$1" | head -c 1000000; }
 
 [[ -f $table ]] || printf 'id\tfile\tline\told\tnew\ttest\n' > "$table"
+declare -A drawn=()
+while IFS=$'\t' read -r id file number _; do
+    drawn["$file:$number"]=$id
+done < <(tail -n +2 "$table")
 
+control_count=$(( count - count / 2 ))
+datapath_count=$(( count / 2 ))
 for pool in control datapath; do
-    next_id=$(( $(wc -l < "$table") ))
+    next_id=$(awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > last) last = n } END { print last + 1 }' "$table")
     files=${pool}_files
-    candidates "${!files}" | shuf -n $((count / 2)) --random-source=<(seed_stream "$pool") \
+    pool_count=${pool}_count
+    candidates "${!files}" | shuf -n "${!pool_count}" --random-source=<(seed_stream "$pool") \
     | while IFS= read -r hit; do
         file=${hit%%:*}
         rest=${hit#*:}
         number=${rest%%:*}
         text=${rest#*:}
-        result=$(mutate "$text" "$number") || continue
-        new=${result#*$'\t'}
-        printf 'M%02d\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$file" "$number" "$text" "$new" "$(catching_test "$file")" >> "$table"
+        new=$(mutate "$text" "$number")
+        printf 'M%02d\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$file" "$number" "$text" "$new" \
+            "$(catching_test "$file")" >> "$table"
         next_id=$((next_id + 1))
     done
 done
