@@ -9,6 +9,7 @@ class ajk_scoreboard;
   int errors;
   int results;
   int aborted_results;
+  int converged_results;
   int max_reports;
 
   function new(ajk_ref_model model, bit soft_built);
@@ -147,6 +148,7 @@ class ajk_scoreboard;
         fail($sformatf("%s: abort was not taken", who));
     end
     if (job.status_aborted()) aborted_results++;
+    if (job.status_converged()) converged_results++;
 
     if (soft_built) begin
       if (job.soft_beats.size() != code.soft_beats())

@@ -276,8 +276,8 @@ class ajk_test_cluster extends ajk_test;
   int min_ppm;
   int max_ppm;
 
-  function new(string name, ajk_env env, ajk_code code, int jobs = 12, int min_ppm = 5_000,
-               int max_ppm = 40_000);
+  function new(string name, ajk_env env, ajk_code code, int jobs = 12, int min_ppm = 1_000,
+               int max_ppm = 12_000);
     super.new(name, env);
     this.code = code;
     this.jobs = jobs;

@@ -139,8 +139,8 @@ module tb;
     env.wait_cycles(200);
     if (!env.sb.drained() || env.res_mon.hold || env.soft_mon.hold)
       env.fail("results still outstanding at the end of the test");
-    $display("%0d results checked, %0d aborted, %0d cycles", env.sb.results,
-             env.sb.aborted_results, env.cycle());
+    $display("%0d results checked, %0d converged, %0d aborted, %0d cycles", env.sb.results,
+             env.sb.converged_results, env.sb.aborted_results, env.cycle());
     if (env.error_count() == 0) $display("TEST PASSED %s", test_name);
     else $error("TEST FAILED %s with %0d errors", test_name, env.error_count());
     $finish;
