@@ -1,0 +1,192 @@
+// Proof harness of the sequencer at four lanes, with a pipeline model that answers its beats.
+
+module ajk_seq_formal #(
+    parameter integer LANES          = 4,
+    parameter integer CLUSTER_ENABLE = 1,
+    parameter integer CONFIG         = 0,  // 0 two plain rows, 1 cluster type and a plain row, 2 fold into two words
+    parameter integer PROGRESS_BOUND = 200,
+    parameter integer CHECK_PROGRESS = 0
+) (
+    input wire               clk,
+    input wire               rst_n,
+    input wire [        7:0] cfg_iter_cap,
+    input wire               cfg_layered,
+    input wire               host_job_valid,
+    input wire [        7:0] host_job_tag,
+    input wire [        1:0] host_job_error,
+    input wire [      143:0] host_job_syndrome,
+    input wire               host_abort_valid,
+    input wire [        7:0] host_abort_tag,
+    input wire               vnu_acc_last,
+    input wire [8*LANES-1:0] vnu_snap,
+    input wire               out_chk_done,
+    input wire [        8:0] out_chk_resid,
+    input wire               out_done_ready,
+    input wire               out_idle
+);
+
+  `include "ajk_defs.vh"
+
+  localparam integer PIPE_TAIL = 3;  // cycles a non-flagged beat keeps the pipeline busy
+
+  // CONFIGURATION
+  localparam [3:0] LIFT_M = (CONFIG == 2) ? 4'd2 : 4'd2;
+  localparam FOLD2 = (CONFIG == 2);
+  localparam [6:0] LANE_COUNT = 7'd4;
+  localparam [7:0] ROWS = 8'd8;
+  localparam [15:0] ROW_WEIGHT = (CONFIG == 0) ? {4'd0, 4'd0, 4'd3, 4'd2} :
+                                 (CONFIG == 1) ? {4'd0, 4'd0, 4'd2, 4'd4} :
+                                                 {4'd0, 4'd0, 4'd0, 4'd3};
+  localparam [3:0] ROW_PLAIN = (CONFIG == 0) ? 4'b0011 : (CONFIG == 1) ? 4'b0010 : 4'b0001;
+  localparam [4:0] TYPE_COUNT = (CONFIG == 1) ? 5'd1 : 5'd0;
+
+  // PIPELINE MODEL
+  wire                 seq_rd_valid;
+  wire [         35:0] seq_rd_tag;
+  reg                  drain_open_q;
+  reg  [          1:0] read_age_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_open_q <= 1'b0;
+      read_age_q   <= 2'd3;
+    end else begin
+      if (seq_rd_valid && seq_rd_tag[AJK_TAG_PASS_LAST]) drain_open_q <= 1'b1;
+      else if (vnu_acc_last) drain_open_q <= 1'b0;
+      read_age_q <= seq_rd_valid ? 2'd0 : (read_age_q == 2'd3) ? 2'd3 : read_age_q + 1'b1;
+    end
+  end
+
+  wire pipe_idle = !(drain_open_q && !vnu_acc_last) && (read_age_q >= PIPE_TAIL) && !seq_rd_valid;
+
+  // DEVICE UNDER PROOF
+  wire                  seq_job_take;
+  wire                  seq_busy;
+  wire [           2:0] seq_rd_post_word;
+  wire [           7:0] seq_rd_entry;
+  wire [           6:0] seq_rd_group_rot;
+  wire [           3:0] seq_rd_lane_rot;
+  wire                  seq_rd_first_iter;
+  wire [     LANES-1:0] seq_rd_syndrome;
+  wire                  seq_bank;
+  wire                  seq_job_start;
+  wire                  seq_flood_swap;
+  wire                  seq_layer_end;
+  wire                  seq_snapshot;
+  wire [   4*LANES-1:0] seq_syndrome;
+  wire                  seq_chk_start;
+  wire                  seq_done_valid;
+  wire [           7:0] seq_done_tag;
+  wire [           7:0] seq_done_iter;
+  wire                  seq_done_aborted;
+  wire [           1:0] seq_done_error;
+  wire [8*LANES*4-1:0]  seq_osc_count;
+
+  ajk_seq #(
+      .LANES             (LANES),
+      .CLUSTER_ENABLE    (CLUSTER_ENABLE),
+      .SOFT_OUTPUT_ENABLE(1)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_lift_m        (LIFT_M),
+      .cfg_fold2         (FOLD2),
+      .cfg_lane_count    (LANE_COUNT),
+      .cfg_rows          (ROWS),
+      .cfg_iter_cap      (cfg_iter_cap),
+      .cfg_layered       (cfg_layered),
+      .cfg_row_weight    (ROW_WEIGHT),
+      .cfg_row_plain     (ROW_PLAIN),
+      .cfg_slot_bcol     ({32 * 3{1'b0}}),
+      .cfg_slot_word_off (32'd0),
+      .cfg_slot_group_rot({32 * 7{1'b0}}),
+      .cfg_slot_lane_rot ({32 * 4{1'b0}}),
+      .cfg_type_count    (TYPE_COUNT),
+      .cfg_type_row1     (32'd0),
+      .cfg_type_row2     (32'd0),
+      .host_job_valid    (host_job_valid),
+      .host_job_tag      (host_job_tag),
+      .host_job_error    (host_job_error),
+      .host_job_syndrome (host_job_syndrome),
+      .seq_job_take      (seq_job_take),
+      .seq_busy          (seq_busy),
+      .host_abort_valid  (host_abort_valid),
+      .host_abort_tag    (host_abort_tag),
+      .seq_rd_valid      (seq_rd_valid),
+      .seq_rd_post_word  (seq_rd_post_word),
+      .seq_rd_entry      (seq_rd_entry),
+      .seq_rd_group_rot  (seq_rd_group_rot),
+      .seq_rd_lane_rot   (seq_rd_lane_rot),
+      .seq_rd_first_iter (seq_rd_first_iter),
+      .seq_rd_tag        (seq_rd_tag),
+      .seq_rd_syndrome   (seq_rd_syndrome),
+      .seq_bank          (seq_bank),
+      .seq_job_start     (seq_job_start),
+      .seq_flood_swap    (seq_flood_swap),
+      .seq_layer_end     (seq_layer_end),
+      .seq_snapshot      (seq_snapshot),
+      .vnu_acc_last      (vnu_acc_last),
+      .vnu_snap          (vnu_snap),
+      .seq_syndrome      (seq_syndrome),
+      .seq_chk_start     (seq_chk_start),
+      .out_chk_done      (out_chk_done),
+      .out_chk_resid     (out_chk_resid),
+      .seq_done_valid    (seq_done_valid),
+      .seq_done_tag      (seq_done_tag),
+      .seq_done_iter     (seq_done_iter),
+      .seq_done_aborted  (seq_done_aborted),
+      .seq_done_error    (seq_done_error),
+      .seq_osc_count     (seq_osc_count),
+      .out_done_ready    (out_done_ready),
+      .out_idle          (out_idle),
+      .msg_idle          (pipe_idle),
+      .cnu_idle          (pipe_idle),
+      .clu_idle          (pipe_idle),
+      .vnu_idle          (pipe_idle)
+  );
+
+  // PROPERTIES
+  ajk_seq_props #(
+      .FORMAL        (1),
+      .PROGRESS_BOUND(PROGRESS_BOUND),
+      .CHECK_SAFETY  (CHECK_PROGRESS == 0),
+      .CHECK_PROGRESS(CHECK_PROGRESS)
+  ) u_props (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_iter_cap    (cfg_iter_cap),
+      .cfg_layered     (cfg_layered),
+      .host_job_valid  (host_job_valid),
+      .host_job_tag    (host_job_tag),
+      .host_job_error  (host_job_error),
+      .seq_job_take    (seq_job_take),
+      .seq_busy        (seq_busy),
+      .host_abort_valid(host_abort_valid),
+      .host_abort_tag  (host_abort_tag),
+      .seq_rd_valid    (seq_rd_valid),
+      .seq_rd_tag      (seq_rd_tag),
+      .seq_job_start   (seq_job_start),
+      .vnu_acc_last    (vnu_acc_last),
+      .seq_chk_start   (seq_chk_start),
+      .out_chk_done    (out_chk_done),
+      .out_chk_resid   (out_chk_resid),
+      .seq_done_valid  (seq_done_valid),
+      .seq_done_tag    (seq_done_tag),
+      .seq_done_iter   (seq_done_iter),
+      .seq_done_aborted(seq_done_aborted),
+      .seq_done_error  (seq_done_error),
+      .out_done_ready  (out_done_ready),
+      .out_idle        (out_idle),
+      .msg_idle        (pipe_idle),
+      .cnu_idle        (pipe_idle),
+      .clu_idle        (pipe_idle),
+      .vnu_idle        (pipe_idle)
+  );
+
+  // SMALL CAP
+  // Three checks a job keep the progress bound short. The cap changes only with the core empty.
+  always @(*) begin
+    assume (cfg_iter_cap <= 8'd2);
+  end
+
+endmodule

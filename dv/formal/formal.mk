@@ -1,0 +1,30 @@
+# Proofs of the syndrome input, the output buffers and the sequencer, with cover runs that
+# show the proof environments are not vacuous. Every task runs in its own folder.
+
+FORMAL_DIR     := dv/formal
+FORMAL_BUILD   := $(abspath $(BUILD))/formal
+FORMAL_TASKS   := host_input/prove host_input/cover \
+                  host_output/prove_soft host_output/prove_no_soft host_output/cover \
+                  seq/prove_plain seq/prove_cluster seq/prove_fold2 seq/cover
+FORMAL_TIMEOUT ?= 900
+
+.PHONY: formal formal-run
+
+formal:
+	@rm -rf $(FORMAL_BUILD)
+	@mkdir -p $(FORMAL_BUILD)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) \
+	  $(addprefix $(FORMAL_BUILD)/,$(addsuffix .done,$(subst /,.,$(FORMAL_TASKS)))) || true
+	@python3 $(FORMAL_DIR)/formal_summary.py $(FORMAL_BUILD) $(FORMAL_DIR) $(subst /,.,$(FORMAL_TASKS))
+
+$(FORMAL_BUILD)/%.done:
+	@cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) \
+	  sby -f $(word 1,$(subst ., ,$*)).sby -d $(FORMAL_BUILD)/$* $(word 2,$(subst ., ,$*)) \
+	  > $(FORMAL_BUILD)/$*.log 2>&1; \
+	  echo "$$?" > $@; echo "$* finished ($$(cat $@))"
+
+# One task by hand: make formal-run FORMAL_TASK=seq/prove_plain
+formal-run:
+	@mkdir -p $(FORMAL_BUILD)
+	cd $(FORMAL_DIR) && sby -f $(firstword $(subst /, ,$(FORMAL_TASK))).sby \
+	  -d $(FORMAL_BUILD)/$(subst /,.,$(FORMAL_TASK)) $(lastword $(subst /, ,$(FORMAL_TASK)))
