@@ -218,10 +218,14 @@ module ajk_out_pack #(
     function [SOFT_POST_W-1:0] saturate;
         input [POST_W-1:0] post;
         begin
-            if (post[POST_W-1:SOFT_POST_W-1] == {(POST_W - SOFT_POST_W + 1) {post[POST_W-1]}}) begin
+            // The clip is symmetric, so the most negative code is never sent.
+            if ((post[POST_W-1:SOFT_POST_W-1] == {(POST_W - SOFT_POST_W + 1) {post[POST_W-1]}}) &&
+                (post[SOFT_POST_W-1:0] != {1'b1, {(SOFT_POST_W - 1) {1'b0}}})) begin
                 saturate = post[SOFT_POST_W-1:0];
+            end else if (post[POST_W-1]) begin
+                saturate = {1'b1, {(SOFT_POST_W - 2) {1'b0}}, 1'b1};
             end else begin
-                saturate = {post[POST_W-1], {(SOFT_POST_W - 1) {!post[POST_W-1]}}};
+                saturate = {1'b0, {(SOFT_POST_W - 1) {1'b1}}};
             end
         end
     endfunction
