@@ -215,6 +215,14 @@ module ajk_clu_checker #(
         !clu_em_valid |-> (clu_em_plane_en == 2'b00) && !clu_em_pass_last)
     else $error("clu: plane enable or drain flag without an emit beat");
 
+    a_busy_with_beat :
+    assert property (@(posedge clk) disable iff (!rst_n) collect || emit |=> !clu_idle)
+    else $error("clu: idle with a beat inside");
+
+    a_busy_until_emit :
+    assert property (@(posedge clk) disable iff (!rst_n) emit |=> !clu_idle [* EMIT_LAT])
+    else $error("clu: idle before an emit beat left");
+
     a_idle_drained :
     assert property (@(posedge clk) disable iff (!rst_n)
         clu_idle && !msg_beat_valid |=> !clu_em_valid ##1 !clu_em_valid)
