@@ -149,6 +149,10 @@ last collect beat. The sequencer starts word n + 1 no earlier than
 max(d_n, 2·d_n − d_(n+1)) cycles after the start of word n, so that two
 words are never emitted at once.
 
+Spacing of a cluster pass after plain rows. The first emit beat of a cluster
+pass waits until 2·d cycles after the start of the last plain word (d of that
+word), so that its emits never meet the check unit's last emits.
+
 Emit beats
 ----------
 
@@ -196,6 +200,18 @@ signal                 from   width       meaning
 ``vnu_snap``           vnu    8·L         sign snapshot, valid the cycle after ``seq_snapshot``
 ``vnu_post``           vnu    8·L·17      current posteriors, for the soft record
 =====================  =====  ==========  ===============================================
+
+``seq_flood_swap`` and ``seq_layer_end`` fire in the cycle of
+``vnu_acc_last``. ``seq_snapshot`` fires in the same cycle as the job start,
+the swap or the last layer end, and the variable unit captures the updated
+arrays. In layered mode iteration 1 waits for the prior check, because a
+dropped layered iteration would already have changed owner bits. A dropped
+flooding iteration stops at the next word boundary.
+
+Abort timing. A request in the same cycle as a completing check does not
+count for that check. A request in the cycle a job is taken is ignored,
+because the core holds the job from the next cycle. A request for a job with
+a packet error is ignored.
 
 Sequencer and output unit
 -------------------------
