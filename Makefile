@@ -39,6 +39,9 @@ elab:
 clean:
 	rm -rf $(BUILD)
 
+# generated cases must match their generator
+test: cases-check
+
 -include dv/model/model.mk
 -include dv/dv.mk
 -include dv/unit/clu/clu.mk
