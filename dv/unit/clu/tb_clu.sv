@@ -679,6 +679,18 @@ module tb_clu;
         code_type(0, 0, 4, 5, 0, 2);
     endtask
 
+    // Two words a block, offset x of 11: the word that wraps moves by the last group.
+    task automatic code_fold2_wrap();
+        code_begin("fold2_12x12_wrap", 12, 12, 1, 2);
+        code_slot(0, 0, 11, 0);
+        code_slot(0, 0, 0, 0);
+        code_slot(0, 1, 11, 5);
+        code_slot(0, 1, 0, 5);
+        code_slot(0, 0, 4, 4);
+        code_slot(0, 1, 6, 1);
+        code_type(0, 0, 0, 2, 1, 3);
+    endtask
+
     // Empty rem sets: type 0 has no rem1 slot, type 1 no rem2 slot.
     task automatic code_empty_rem();
         code_begin("empty_rem_4x3", 4, 3, 3, 3);
@@ -941,6 +953,10 @@ module tb_clu;
         end
         if (only == "" || only == "fold2_12x12_groups") begin
             code_fold2_groups();
+            run_code(modes_default);
+        end
+        if (only == "" || only == "fold2_12x12_wrap") begin
+            code_fold2_wrap();
             run_code(modes_default);
         end
         if (only == "" || only == "empty_rem_4x3") begin
