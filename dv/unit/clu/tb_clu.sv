@@ -139,7 +139,7 @@ module tb_clu;
     int    groups;
     int    lane_count;
 
-    task automatic code_begin(string name, int l, int m, int rows, int cols);
+    function automatic void code_begin(string name, int l, int m, int rows, int cols);
         code_name  = name;
         code_l     = l;
         code_m     = m;
@@ -147,16 +147,16 @@ module tb_clu;
         code_cols  = cols;
         code_types = 0;
         for (int r = 0; r < 4; r++) code_d[r] = 0;
-    endtask
+    endfunction
 
-    task automatic code_slot(int row, int bcol, int x, int y);
+    function automatic void code_slot(int row, int bcol, int x, int y);
         code_bcol[row][code_d[row]] = bcol;
         code_x[row][code_d[row]]    = x;
         code_y[row][code_d[row]]    = y;
         code_d[row]++;
-    endtask
+    endfunction
 
-    task automatic code_type(int row1, int row2, int s1a, int s1b, int s2a, int s2b);
+    function automatic void code_type(int row1, int row2, int s1a, int s1b, int s2a, int s2b);
         type_row1[code_types]    = row1;
         type_row2[code_types]    = row2;
         type_slot[code_types][0] = s1a;
@@ -166,7 +166,7 @@ module tb_clu;
         type_w_rem[code_types]   = rnd_range(-32, 31);
         type_w_pair[code_types]  = rnd_range(-32, 31);
         code_types++;
-    endtask
+    endfunction
 
     // Registers into the model, then the derived configuration from the
     // fold and slot rules, computed here for the unit's inputs.
