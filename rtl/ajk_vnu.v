@@ -399,16 +399,36 @@ module ajk_vnu #(
     reg [WORDS-1:0]   owner;
     reg [WORDS-1:0]   touched;
 
+    // SEQUENCER PULSES
+    // Pulses are registered before they reach the arrays, because each one
+    // fans out to every posterior bit. A read or snapshot in the cycle of a
+    // pulse or in the cycle after it sees the arrays as they will be once it
+    // has been applied.
+    reg start_apply;
+    reg swap_apply;
+    reg layer_end_apply;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            start_apply     <= 1'b0;
+            swap_apply      <= 1'b0;
+            layer_end_apply <= 1'b0;
+        end else begin
+            start_apply     <= seq_job_start;
+            swap_apply      <= seq_flood_swap;
+            layer_end_apply <= seq_layer_end;
+        end
+    end
+
     // OWNER VIEW
-    // A read or snapshot in the cycle of a job start, swap or layer end sees
-    // the arrays as they will be after it.
+    wire             view_start = seq_job_start || start_apply;
+    wire             view_swap  = seq_flood_swap || swap_apply;
+    wire             view_flip  = view_swap || seq_layer_end || layer_end_apply;
     wire [WORDS-1:0] view_array;
     wire [WORDS-1:0] view_lambda;
 
-    assign view_array  = seq_job_start ? {WORDS{1'b0}} :
-        (owner ^ (touched & {WORDS{seq_flood_swap || seq_layer_end}}));
-    assign view_lambda = seq_job_start ? {WORDS{1'b1}} :
-        (~touched & {WORDS{seq_flood_swap}});
+    assign view_array  = view_start ? {WORDS{1'b0}} : (owner ^ (touched & {WORDS{view_flip}}));
+    assign view_lambda = view_start ? {WORDS{1'b1}} : (~touched & {WORDS{view_swap}});
 
     // BASE READ
     // The word a beat adds to is read while the message unit shifts the sum.
@@ -432,14 +452,28 @@ module ajk_vnu #(
     reg                forward_shift;
     reg [WORD_W-1:0]   base_shift;
     reg [WORD_W-1:0]   result_acc;  // last accumulated word
+    reg [2*WORDS-1:0]  write_shift; // array a, word k at a * WORDS + k
+    wire [2*WORDS-1:0] write_sum;
 
     assign forward_sum = valid_shift && (word_shift == word_sum);
 
+    generate
+        for (word = 0; word < WORDS; word = word + 1) begin : g_write_select
+            wire hit = (word_sum == word);
+
+            assign write_sum[word]       = hit && owner[word];
+            assign write_sum[WORDS+word] = hit && !owner[word];
+        end
+    endgenerate
+
+    // The word enables are registered here so that each one leaves a flip-flop.
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             valid_shift <= 1'b0;
+            write_shift <= {(2 * WORDS) {1'b0}};
         end else begin
             valid_shift <= valid_sum;
+            write_shift <= valid_sum ? write_sum : {(2 * WORDS) {1'b0}};
         end
     end
 
@@ -479,13 +513,12 @@ module ajk_vnu #(
     always @(posedge clk) begin
         for (array_index = 0; array_index < 2; array_index = array_index + 1) begin
             for (word_index = 0; word_index < WORDS; word_index = word_index + 1) begin
-                if (seq_job_start ||
-                    (seq_flood_swap && !touched[word_index] &&
+                if (start_apply ||
+                    (swap_apply && !touched[word_index] &&
                      (owner[word_index] != array_index[0]))) begin
                     post_array[array_index][word_index*WORD_W+:WORD_W] <=
                         lambda[word_index*WORD_W+:WORD_W];
-                end else if (valid_shift && (word_shift == word_index[WORD_IDX-1:0]) &&
-                             (owner[word_index] != array_index[0])) begin
+                end else if (write_shift[array_index*WORDS+word_index]) begin
                     post_array[array_index][word_index*WORD_W+:WORD_W] <= acc_result;
                 end
             end
@@ -497,13 +530,13 @@ module ajk_vnu #(
         if (!rst_n) begin
             owner   <= {WORDS{1'b0}};
             touched <= {WORDS{1'b0}};
-        end else if (seq_job_start) begin
+        end else if (start_apply) begin
             owner   <= {WORDS{1'b0}};
             touched <= {WORDS{1'b0}};
-        end else if (seq_flood_swap) begin
+        end else if (swap_apply) begin
             owner   <= ~owner;
             touched <= {WORDS{1'b0}};
-        end else if (seq_layer_end) begin
+        end else if (layer_end_apply) begin
             owner   <= owner ^ touched;
             touched <= {WORDS{1'b0}};
         end else if (valid_shift) begin

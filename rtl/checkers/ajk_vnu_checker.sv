@@ -13,6 +13,9 @@ module ajk_vnu_checker #(
     input logic                seq_flood_swap,
     input logic                seq_layer_end,
     input logic                seq_snapshot,
+    input logic                start_apply,
+    input logic                swap_apply,
+    input logic                layer_end_apply,
     input logic                valid_damp,
     input logic                valid_weight,
     input logic                valid_sum,
@@ -75,6 +78,11 @@ module ajk_vnu_checker #(
     // must see the same owners and touched bits.
     a_no_pulse_on_accumulation :
     assert property ((valid_sum || valid_shift) |->
+                     !(seq_job_start || seq_flood_swap || seq_layer_end ||
+                       start_apply || swap_apply || layer_end_apply));
+
+    a_pulses_apart :
+    assert property ((start_apply || swap_apply || layer_end_apply) |->
                      !(seq_job_start || seq_flood_swap || seq_layer_end));
 
     a_one_pulse :
@@ -102,25 +110,28 @@ endmodule
 bind ajk_vnu ajk_vnu_checker #(
     .LANES(LANES)
 ) u_vnu_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .cfg_layered   (cfg_layered),
-    .seq_rd_valid  (seq_rd_valid),
-    .cnu_em_valid  (cnu_em_valid),
-    .clu_em_valid  (clu_em_valid),
-    .seq_job_start (seq_job_start),
-    .seq_flood_swap(seq_flood_swap),
-    .seq_layer_end (seq_layer_end),
-    .seq_snapshot  (seq_snapshot),
-    .valid_damp    (valid_damp),
-    .valid_weight  (valid_weight),
-    .valid_sum     (valid_sum),
-    .valid_shift   (valid_shift),
-    .last_shift    (last_shift),
-    .word_shift    (word_shift),
-    .word_used     (word_used),
-    .acc_base      (acc_base),
-    .msg_sh_delta  (msg_sh_delta),
-    .vnu_acc_last  (vnu_acc_last),
-    .vnu_idle      (vnu_idle)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg_layered    (cfg_layered),
+    .seq_rd_valid   (seq_rd_valid),
+    .cnu_em_valid   (cnu_em_valid),
+    .clu_em_valid   (clu_em_valid),
+    .seq_job_start  (seq_job_start),
+    .seq_flood_swap (seq_flood_swap),
+    .seq_layer_end  (seq_layer_end),
+    .seq_snapshot   (seq_snapshot),
+    .start_apply    (start_apply),
+    .swap_apply     (swap_apply),
+    .layer_end_apply(layer_end_apply),
+    .valid_damp     (valid_damp),
+    .valid_weight   (valid_weight),
+    .valid_sum      (valid_sum),
+    .valid_shift    (valid_shift),
+    .last_shift     (last_shift),
+    .word_shift     (word_shift),
+    .word_used      (word_used),
+    .acc_base       (acc_base),
+    .msg_sh_delta   (msg_sh_delta),
+    .vnu_acc_last   (vnu_acc_last),
+    .vnu_idle       (vnu_idle)
 );
