@@ -11,6 +11,8 @@ class ajk_test_abort extends ajk_test;
 
   // Sends a job and writes the abort a given number of cycles after its last beat is presented
   // (negative: before). Returns the job.
+  longint unsigned abort_done_cycle;
+
   task abort_at_offset(ajk_job job, int offset, bit [7:0] abort_tag);
     env.axil.max_delay = 0;
     env.synd.gap_pct = 0;
@@ -20,9 +22,18 @@ class ajk_test_abort extends ajk_test;
       begin
         env.wait_cycles(job.data.size() + offset);
         env.abort(abort_tag);
+        abort_done_cycle = env.cycle();
       end
     join
   endtask
+
+  // A taken abort ends the job at the next check, so with the outputs ready its result must
+  // follow the abort within a few iterations. The bound is a test limit, not a target.
+  function void check_reach(ajk_job job);
+    if (job.status_aborted() && job.result_cycle > abort_done_cycle + AJK_TB_ABORT_REACH)
+      fail($sformatf("%s: aborted result %0d cycles after the abort write", job.describe(),
+                     job.result_cycle - abort_done_cycle));
+  endfunction
 
   virtual task body();
     ajk_job job;
@@ -65,6 +76,7 @@ class ajk_test_abort extends ajk_test;
             end
           join
           env.wait_drained();
+          check_reach(job);
           $display("abort %0d cycles after the last beat: iteration %0d", offset,
                    job.status_iterations());
         end
@@ -77,6 +89,7 @@ class ajk_test_abort extends ajk_test;
           job.expect_aborted = 1;
           abort_at_offset(job, offset, job.tag);
           env.wait_drained();
+          check_reach(job);
         end
       end
       "result_waiting": begin
