@@ -40,8 +40,8 @@ module ajk_out_pack #(
     localparam integer STEP_W      = AJK_PWORD_W;
 
     // FOLD GEOMETRY
-    // A lift folds into two words only for the (l, m) pairs below. With
-    // LANES = 121 they are 12 x 11 and 12 x 12.
+    // A lift folds into two words only for the (l, m) pairs that fold2_lift
+    // lists. With LANES = 121 they are 12 x 11 and 12 x 12.
     function integer fold2_lift;
         input integer lanes;
         input integer position;  // position in the list, or -1 for the list length
@@ -214,7 +214,7 @@ module ajk_out_pack #(
     end
 
     // FIELDS
-    // Posteriors are saturated to 12 bits after the select, on one word only.
+    // Posteriors are clipped after the select, on one word only.
     function [SOFT_POST_W-1:0] saturate;
         input [POST_W-1:0] post;
         begin
