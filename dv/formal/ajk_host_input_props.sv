@@ -127,11 +127,11 @@ module ajk_host_input_props #(
   endgenerate
 
   `AJK_ENV(env_enable_reset, rst_n || !cfg_enable)
-  `AJK_ENV(env_rows_legal, !(cfg_enable || packet_open_q) ||
+  `AJK_ENV(env_rows_legal, disable iff (!rst_n) !(cfg_enable || packet_open_q) ||
                            (cfg_rows >= 8'd1 && cfg_rows <= AJK_MAX_ROWS[7:0]))
   `AJK_ENV(env_rows_static, disable iff (!rst_n)
                             !(packet_open_q || job_held_q) || cfg_rows == $past(cfg_rows))
-  `AJK_ENV(env_take_valid, !seq_job_take || host_job_valid)
+  `AJK_ENV(env_take_valid, disable iff (!rst_n) !seq_job_take || host_job_valid)
 
   // PROPERTIES
   host_input_reset_quiet :

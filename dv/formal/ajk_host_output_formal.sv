@@ -1,7 +1,8 @@
 // Proof harness of the result and soft output buffers.
 
 module ajk_host_output_formal #(
-    parameter integer SOFT_OUTPUT_ENABLE = 1
+    parameter integer SOFT_OUTPUT_ENABLE = 1,
+    parameter integer CHECK_DATA         = 0
 ) (
     input wire              clk,
     input wire              rst_n,
@@ -54,7 +55,9 @@ module ajk_host_output_formal #(
 
   ajk_host_output_props #(
       .FORMAL            (1),
-      .SOFT_OUTPUT_ENABLE(SOFT_OUTPUT_ENABLE)
+      .SOFT_OUTPUT_ENABLE(SOFT_OUTPUT_ENABLE),
+      .CHECK_CONTROL     (CHECK_DATA == 0),
+      .CHECK_DATA        (CHECK_DATA)
   ) u_props (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -2,7 +2,9 @@
 
 module ajk_host_output_props #(
     parameter integer FORMAL             = 0,
-    parameter integer SOFT_OUTPUT_ENABLE = 1
+    parameter integer SOFT_OUTPUT_ENABLE = 1,
+    parameter integer CHECK_CONTROL      = 1,
+    parameter integer CHECK_DATA         = 1
 ) (
     input wire              clk,
     input wire              rst_n,
@@ -186,95 +188,121 @@ module ajk_host_output_props #(
     end
   end
 
-  `AJK_ENV(env_columns_legal, !out_res_valid ||
+  `AJK_ENV(env_columns_legal, disable iff (!rst_n) !out_res_valid ||
                               (cfg_columns >= 9'd1 && cfg_columns <= AJK_MAX_COLUMNS[8:0]))
-  `AJK_ENV(env_columns_static, !(out_res_valid || $past(out_res_valid)) ||
+  `AJK_ENV(env_columns_static, disable iff (!rst_n) !(out_res_valid || $past(out_res_valid)) ||
                                cfg_columns == $past(cfg_columns))
-  `AJK_ENV(env_res_into_free, !out_res_valid || host_res_ready)
-  `AJK_ENV(env_correction_clean, !out_res_valid || (out_res_correction & ~column_mask) == 0)
+  `AJK_ENV(env_res_into_free, disable iff (!rst_n) !out_res_valid || host_res_ready)
+  `AJK_ENV(env_correction_clean, disable iff (!rst_n) !out_res_valid || (out_res_correction & ~column_mask) == 0)
 
   generate
     if (SOFT_OUTPUT_ENABLE != 0) begin : g_env_soft
-      `AJK_ENV(env_soft_with_result, out_soft_valid == out_res_valid)
-      `AJK_ENV(env_soft_into_free, !out_soft_valid || host_soft_ready)
-      `AJK_ENV(env_soft_clean, !out_soft_valid || (out_soft_record & ~soft_mask) == 0)
+      `AJK_ENV(env_soft_with_result, disable iff (!rst_n) out_soft_valid == out_res_valid)
+      `AJK_ENV(env_soft_into_free, disable iff (!rst_n) !out_soft_valid || host_soft_ready)
+      `AJK_ENV(env_soft_clean, disable iff (!rst_n) !out_soft_valid || (out_soft_record & ~soft_mask) == 0)
     end else begin : g_env_no_soft
-      `AJK_ENV(env_soft_absent, !out_soft_valid)
+      `AJK_ENV(env_soft_absent, disable iff (!rst_n) !out_soft_valid)
     end
   endgenerate
 
   // PROPERTIES: RESULT STREAM
-  host_output_reset_quiet :
-  assert property (@(posedge clk)
-      rst_n || (!m_axis_res_tvalid && !m_axis_soft_tvalid && !host_res_ready && !host_soft_ready));
-
-  host_output_res_free_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) res_free_wait_q < FREE_WAIT_MAX);
-
-  host_output_res_no_loss :
-  assert property (@(posedge clk) disable iff (!rst_n) !res_lost_q);
-
-  host_output_res_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_res_tvalid == res_held_q);
-
-  host_output_res_tuser :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !m_axis_res_tvalid || m_axis_res_tuser == res_tag_q);
-
-  host_output_res_tlast :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !m_axis_res_tvalid || m_axis_res_tlast == (res_sent_q + 1'b1 == res_beats_q));
-
-  host_output_res_data :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(m_axis_res_tvalid && res_sent_q == res_pick_q) || m_axis_res_tdata == res_word_q);
-
-  host_output_res_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$past(m_axis_res_tvalid && !m_axis_res_tready) ||
-      (m_axis_res_tvalid && {m_axis_res_tdata, m_axis_res_tuser, m_axis_res_tlast} ==
-                              $past({m_axis_res_tdata, m_axis_res_tuser, m_axis_res_tlast})));
-
-  // PROPERTIES: SOFT STREAM
   generate
-    if (SOFT_OUTPUT_ENABLE != 0) begin : g_soft
-      host_output_soft_free_ready :
-      assert property (@(posedge clk) disable iff (!rst_n) soft_free_wait_q < FREE_WAIT_MAX);
+    if (CHECK_CONTROL != 0) begin : g_control
+      host_output_reset_quiet :
+      assert property (@(posedge clk) rst_n ||
+          (!m_axis_res_tvalid && !m_axis_soft_tvalid && !host_res_ready && !host_soft_ready));
 
-      host_output_soft_no_loss :
-      assert property (@(posedge clk) disable iff (!rst_n) !soft_lost_q);
+      host_output_res_free_ready :
+      assert property (@(posedge clk) disable iff (!rst_n) res_free_wait_q < FREE_WAIT_MAX);
 
-      host_output_soft_valid_held :
-      assert property (@(posedge clk) disable iff (!rst_n) m_axis_soft_tvalid == soft_held_q);
+      host_output_res_no_loss :
+      assert property (@(posedge clk) disable iff (!rst_n) !res_lost_q);
 
-      host_output_soft_tuser :
+      host_output_res_valid_held :
+      assert property (@(posedge clk) disable iff (!rst_n) m_axis_res_tvalid == res_held_q);
+
+      host_output_res_tuser :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !m_axis_soft_tvalid || m_axis_soft_tuser == soft_tag_q);
+          !m_axis_res_tvalid || m_axis_res_tuser == res_tag_q);
 
-      host_output_soft_tlast :
+      host_output_res_tlast :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !m_axis_soft_tvalid || m_axis_soft_tlast == (soft_sent_q + 1'b1 == soft_beats_q));
+          !m_axis_res_tvalid || m_axis_res_tlast == (res_sent_q + 1'b1 == res_beats_q));
 
-      host_output_soft_data :
+      host_output_res_stable :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(m_axis_soft_tvalid && soft_sent_q == soft_pick_q) || m_axis_soft_tdata == soft_word_q);
+          !$past(m_axis_res_tvalid && !m_axis_res_tready) ||
+          (m_axis_res_tvalid && {m_axis_res_tuser, m_axis_res_tlast} ==
+           $past({m_axis_res_tuser, m_axis_res_tlast})));
 
-      host_output_soft_stable :
+      // PROPERTIES: SOFT STREAM
+      if (SOFT_OUTPUT_ENABLE != 0) begin : g_soft
+        host_output_soft_free_ready :
+        assert property (@(posedge clk) disable iff (!rst_n) soft_free_wait_q < FREE_WAIT_MAX);
+
+        host_output_soft_no_loss :
+        assert property (@(posedge clk) disable iff (!rst_n) !soft_lost_q);
+
+        host_output_soft_valid_held :
+        assert property (@(posedge clk) disable iff (!rst_n) m_axis_soft_tvalid == soft_held_q);
+
+        host_output_soft_tuser :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !m_axis_soft_tvalid || m_axis_soft_tuser == soft_tag_q);
+
+        host_output_soft_tlast :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !m_axis_soft_tvalid || m_axis_soft_tlast == (soft_sent_q + 1'b1 == soft_beats_q));
+
+        host_output_soft_stable :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !$past(m_axis_soft_tvalid && !m_axis_soft_tready) ||
+            (m_axis_soft_tvalid && {m_axis_soft_tuser, m_axis_soft_tlast} ==
+             $past({m_axis_soft_tuser, m_axis_soft_tlast})));
+      end else begin : g_no_soft
+        host_output_soft_silent :
+        assert property (@(posedge clk) disable iff (!rst_n) !m_axis_soft_tvalid);
+      end
+    end
+  endgenerate
+
+  // PROPERTIES: DATA
+  // The picked beat of every packet carries the word handed over at its position, and tdata
+  // holds under backpressure.
+  generate
+    if (CHECK_DATA != 0) begin : g_data
+      host_output_res_data :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !$past(m_axis_soft_tvalid && !m_axis_soft_tready) ||
-      (m_axis_soft_tvalid && {m_axis_soft_tdata, m_axis_soft_tuser, m_axis_soft_tlast} ==
-                              $past({m_axis_soft_tdata, m_axis_soft_tuser, m_axis_soft_tlast})));
+          !(m_axis_res_tvalid && res_sent_q == res_pick_q) || m_axis_res_tdata == res_word_q);
 
-      host_output_cover_soft_long :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          soft_last_send && soft_beats_q > 7'd2 && res_held_q);
-    end else begin : g_no_soft
-      host_output_soft_silent :
-      assert property (@(posedge clk) disable iff (!rst_n) !m_axis_soft_tvalid);
+      host_output_res_data_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !$past(m_axis_res_tvalid && !m_axis_res_tready) ||
+          m_axis_res_tdata == $past(m_axis_res_tdata));
+
+      if (SOFT_OUTPUT_ENABLE != 0) begin : g_soft_data
+        host_output_soft_data :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(m_axis_soft_tvalid && soft_sent_q == soft_pick_q) ||
+            m_axis_soft_tdata == soft_word_q);
+
+        host_output_soft_data_stable :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !$past(m_axis_soft_tvalid && !m_axis_soft_tready) ||
+            m_axis_soft_tdata == $past(m_axis_soft_tdata));
+      end
     end
   endgenerate
 
   // COVER
+  generate
+    if (SOFT_OUTPUT_ENABLE != 0) begin : g_soft_cover
+      host_output_cover_soft_long :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          soft_last_send && soft_beats_q > 7'd2 && res_held_q);
+    end
+  endgenerate
+
   host_output_cover_res_stall :
   cover property (@(posedge clk) disable iff (!rst_n)
       m_axis_res_tvalid && !m_axis_res_tready && res_sent_q == 7'd1);

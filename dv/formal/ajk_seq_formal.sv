@@ -4,6 +4,9 @@ module ajk_seq_formal #(
     parameter integer LANES          = 4,
     parameter integer CLUSTER_ENABLE = 1,
     parameter integer CONFIG         = 0,  // 0 two plain rows, 1 cluster type and a plain row, 2 fold into two words
+    parameter integer ACC_BOUND      = 16,
+    parameter integer CHECK_BOUND    = 8,
+    parameter integer READY_BOUND    = 8,
     parameter integer PROGRESS_BOUND = 200,
     parameter integer CHECK_PROGRESS = 0
 ) (
@@ -148,6 +151,9 @@ module ajk_seq_formal #(
   // PROPERTIES
   ajk_seq_props #(
       .FORMAL        (1),
+      .ACC_BOUND     (ACC_BOUND),
+      .CHECK_BOUND   (CHECK_BOUND),
+      .READY_BOUND   (READY_BOUND),
       .PROGRESS_BOUND(PROGRESS_BOUND),
       .CHECK_SAFETY  (CHECK_PROGRESS == 0),
       .CHECK_PROGRESS(CHECK_PROGRESS)

@@ -1,23 +1,27 @@
 [tasks]
-prove_soft
-prove_no_soft
+prove_soft: control
+prove_no_soft: control
+data_soft: data
+data_no_soft: data
 cover
 
 [options]
-prove_soft: mode prove
-prove_no_soft: mode prove
+control: mode prove
+data: mode prove
 cover: mode cover
 cover: depth 20
 
 [engines]
-prove_soft: abc pdr
-prove_no_soft: abc pdr
+control: abc pdr
+data: abc pdr
 cover: smtbmc yices
 
 [script]
-prove_soft: read_slang -I. ajk_host_output.v ajk_host_output_props.sv ajk_host_output_formal.sv --top ajk_host_output_formal -G SOFT_OUTPUT_ENABLE=1
-cover: read_slang -I. ajk_host_output.v ajk_host_output_props.sv ajk_host_output_formal.sv --top ajk_host_output_formal -G SOFT_OUTPUT_ENABLE=1
-prove_no_soft: read_slang -I. ajk_host_output.v ajk_host_output_props.sv ajk_host_output_formal.sv --top ajk_host_output_formal -G SOFT_OUTPUT_ENABLE=0
+prove_soft: read_slang -I. ajk_host_output.v ajk_host_output_props.sv ajk_host_output_formal.sv --top ajk_host_output_formal -G SOFT_OUTPUT_ENABLE=1 -G CHECK_DATA=0
+prove_no_soft: read_slang -I. ajk_host_output.v ajk_host_output_props.sv ajk_host_output_formal.sv --top ajk_host_output_formal -G SOFT_OUTPUT_ENABLE=0 -G CHECK_DATA=0
+data_soft: read_slang -I. ajk_host_output.v ajk_host_output_props.sv ajk_host_output_formal.sv --top ajk_host_output_formal -G SOFT_OUTPUT_ENABLE=1 -G CHECK_DATA=1
+data_no_soft: read_slang -I. ajk_host_output.v ajk_host_output_props.sv ajk_host_output_formal.sv --top ajk_host_output_formal -G SOFT_OUTPUT_ENABLE=0 -G CHECK_DATA=1
+cover: read_slang -I. ajk_host_output.v ajk_host_output_props.sv ajk_host_output_formal.sv --top ajk_host_output_formal -G SOFT_OUTPUT_ENABLE=1 -G CHECK_DATA=0
 prep -top ajk_host_output_formal
 flatten
 techmap
