@@ -97,17 +97,24 @@ module ajk_out #(
     assign out_done_ready = !out_pack_busy && !out_res_valid && host_res_ready && soft_ready;
 
     // STATUS BEAT
+    reg [63:0] status_beat;
+
+    always @(*) begin
+        status_beat = 64'd0;
+        status_beat[AJK_RES_TAG_LSB+:8] = seq_done_tag;
+        status_beat[AJK_RES_CONVERGED] = done_decoded && !seq_done_aborted &&
+                                         (out_resid_last == {RESID_W{1'b0}});
+        status_beat[AJK_RES_ABORTED] = seq_done_aborted;
+        status_beat[AJK_RES_ERR_LSB+:2] = seq_done_error;
+        if (done_decoded) begin
+            status_beat[AJK_RES_ITER_LSB+:8] = seq_done_iter;
+            status_beat[AJK_RES_RESID_LSB+:RESID_W] = out_resid_last;
+        end
+    end
+
     always @(posedge clk) begin
         if (done_take) begin
-            out_res_status <= 64'd0;
-            out_res_status[AJK_RES_TAG_LSB+:8] <= seq_done_tag;
-            out_res_status[AJK_RES_CONVERGED] <= done_decoded && !seq_done_aborted &&
-                                                 (out_resid_last == {RESID_W{1'b0}});
-            out_res_status[AJK_RES_ABORTED] <= seq_done_aborted;
-            out_res_status[AJK_RES_ERR_LSB+:2] <= seq_done_error;
-            out_res_status[AJK_RES_ITER_LSB+:8] <= done_decoded ? seq_done_iter : 8'd0;
-            out_res_status[AJK_RES_RESID_LSB+:RESID_W] <= done_decoded ? out_resid_last :
-                                                                         {RESID_W{1'b0}};
+            out_res_status <= status_beat;
         end
     end
 
