@@ -53,6 +53,11 @@ test: dv-test
 dv-test:
 	@rm -rf $(DV_TEST_DIR)
 	@mkdir -p $(DV_TEST_DIR)
+	@rows=$$(grep -v '^[[:space:]]*#' $(DV_TEST_LIST) | grep -c '[^[:space:]]'); \
+	if [ "$$rows" != "$(words $(DV_ROWS))" ] || [ "$$rows" = 0 ]; then \
+	  echo "$(DV_TEST_LIST): $(words $(DV_ROWS)) of $$rows rows parsed"; exit 1; fi
+	@bad="$(filter-out $(addsuffix /%,$(DV_BUILDS)),$(DV_RUNS))"; \
+	if [ -n "$$bad" ]; then echo "$(DV_TEST_LIST): unknown build in $$bad"; exit 1; fi
 	@$(MAKE) --no-print-directory -k -j$(JOBS) \
 	  $(addprefix $(DV_TEST_DIR)/,$(addsuffix .status,$(DV_RUNS))) || true
 	@passed=0; failed=0; known=0; \

@@ -91,6 +91,34 @@ class ajk_test_abort extends ajk_test;
           env.wait_drained();
           check_reach(job);
         end
+
+        // A job that converges: aborts that land after the converging check has started must
+        // leave it converged, earlier ones end it before.
+        begin
+          ajk_job base;
+          int converging;
+          int aborted;
+          int iterations;
+          bit [63:0] status;
+          do begin
+            base = env.random_job(code, 30_000);
+            status = model_status(base);
+            iterations = int'(status[AJK_RES_ITER_LSB+:AJK_ITER_W]);
+          end while (!status[AJK_RES_CONVERGED] || iterations < 4 || iterations > 10);
+          converging = 0;
+          aborted = 0;
+          for (int offset = 0; offset < 30 * iterations; offset += 3) begin
+            job = env.syndrome_job(code, base.syndrome);
+            abort_at_offset(job, offset, job.tag);
+            env.wait_drained();
+            if (job.status_aborted()) aborted++;
+            else converging++;
+          end
+          $display("converging job of %0d iterations: %0d aborted, %0d ran to convergence",
+                   iterations, aborted, converging);
+          if (aborted == 0 || converging == 0)
+            fail("the abort sweep over a converging job did not reach both outcomes");
+        end
       end
       "result_waiting": begin
         code = ajk_codes::gross(40);
