@@ -320,27 +320,54 @@ class ajk_test_reset_traffic extends ajk_test;
     env.axil.max_delay = 2;
   endtask
 
+  local function ajk_code pick_code(int round);
+    ajk_code pool[$];
+    ajk_code code;
+    pool.push_back(ajk_codes::gross(20));
+    pool.push_back(ajk_codes::lift_one(10));
+    if (env.cluster_built) pool.push_back(ajk_codes::cluster_one(20));
+    if (!with_aborts) return pool[round % pool.size()];
+    pool.push_back(ajk_codes::lift_max(12));
+    if (env.cluster_built) pool.push_back(ajk_codes::cross_row(12));
+    pool.push_back(ajk_codes::random_plain($sformatf("random_%0d", round)));
+    code = pool[$urandom_range(pool.size() - 1, 0)].copy();
+    code.iter_cap = $urandom_range(24, 2);
+    code.damping = $urandom_range(6, 0);
+    code.layered = $urandom_range(1, 0);
+    return code;
+  endfunction
+
+  local function ajk_job traffic_job(ajk_code code);
+    ajk_job job;
+    int kind = AJK_JOB_OK;
+    if (with_aborts && $urandom_range(9, 0) == 0) kind = AJK_JOB_LONG;
+    if (with_aborts && $urandom_range(9, 0) == 0 && code.synd_beats() > 1) kind = AJK_JOB_SHORT;
+    job = env.make_job(code, env.random_error(code, $urandom_range(40_000, 2_000)), kind,
+                       (kind == AJK_JOB_SHORT) ? $urandom_range(code.synd_beats() - 1, 1) :
+                       $urandom_range(2, 1));
+    job.abort_ok = with_aborts;
+    return job;
+  endfunction
+
+  // Each round runs traffic, then either resets in the middle of it or stops the sender,
+  // drains and moves on to the next configuration.
   virtual task body();
-    ajk_code codes[$];
-    codes.push_back(ajk_codes::gross(20));
-    codes.push_back(ajk_codes::lift_one(10));
-    if (env.cluster_built) codes.push_back(ajk_codes::cluster_one(20));
     for (int round = 0; round < 6; round++) begin
-      ajk_code code = codes[round % codes.size()];
+      ajk_code code = pick_code(round);
       int span = $urandom_range(4_000, 500);
+      bit do_reset = !with_aborts || (round % 2 == 0);
+      bit stop = 0;
+      $display("[%0d] round %0d: %s, %s", env.cycle(), round, code.describe(),
+               do_reset ? "reset" : "drain");
       env.program_ok(code);
       env.set_backpressure($urandom_range(100, 30));
       env.synd.gap_pct = $urandom_range(40, 0);
       fork
         begin
           fork
-            forever begin
-              ajk_job job = env.random_job(code, $urandom_range(40_000, 2_000));
-              job.abort_ok = with_aborts;
-              env.send(job);
-            end
+            while (!stop) env.send(traffic_job(code));
             if (with_aborts) begin
-              forever begin
+              while (!stop) begin
                 env.wait_cycles($urandom_range(300, 20));
                 if (env.sb.res_queue.size() > 0)
                   env.abort(env.sb.res_queue[$urandom_range(env.sb.res_queue.size() - 1, 0)].tag);
@@ -348,12 +375,21 @@ class ajk_test_reset_traffic extends ajk_test;
             end
           join_none
           env.wait_cycles(span);
-          env.reset($urandom_range(6, 1));
-          disable fork;
+          if (do_reset) begin
+            env.reset($urandom_range(6, 1));
+            disable fork;
+          end else begin
+            stop = 1;
+            wait fork;
+          end
         end
       join
-      env.recover();
-      first_cycle_access(code);
+      if (do_reset) begin
+        env.recover();
+        first_cycle_access(code);
+      end else begin
+        env.wait_drained();
+      end
     end
   endtask
 endclass

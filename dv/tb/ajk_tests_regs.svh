@@ -110,6 +110,56 @@ class ajk_test_reg_access extends ajk_test;
     env.wait_drained();
     expect_status_bits(1, 0, "after the packet was decoded");
 
+    // READ AND WRITE IN FLIGHT TOGETHER: either order
+    for (int n = 0; n < 20; n++) begin
+      bit [31:0] old_value = $urandom & 32'h0000_03FF;
+      bit [31:0] new_value = $urandom & 32'h0000_03FF;
+      bit [11:0] addr = AJK_REG_PRIOR_BASE + 12'(4 * $urandom_range(7, 0));
+      bit [1:0] wresp;
+      env.expect_write(addr, old_value, 0, "before a race");
+      fork
+        env.write_reg(addr, new_value, wresp);
+        begin
+          env.wait_cycles($urandom_range(3, 0));
+          env.read_reg(addr, data, resp);
+        end
+      join
+      if (data != old_value && data != new_value)
+        fail($sformatf("read racing a write of 0x%03x gave 0x%08x, neither 0x%08x nor 0x%08x",
+                       addr, data, old_value, new_value));
+    end
+
+    // STATUS DURING A COMMIT
+    begin
+      int polls = 0;
+      int seen = 0;
+      bit done = 0;
+      bit [1:0] wresp;
+      bit [31:0] status;
+      fork
+        begin
+          env.write_reg(AJK_REG_CTRL, 32'h1, wresp);
+          done = 1;
+        end
+        while (!done) begin
+          env.read_reg(AJK_REG_STATUS, status, resp);
+          polls++;
+          if (status[AJK_STAT_COMMITTING]) begin
+            seen++;
+            if (status[AJK_STAT_ENABLED] || !status[AJK_STAT_IDLE] || status[AJK_STAT_BUSY])
+              fail($sformatf("STATUS 0x%08x while committing", status));
+          end
+        end
+      join
+      $display("commit: COMMITTING seen in %0d of %0d STATUS reads", seen, polls);
+      if (wresp != 0) fail($sformatf("commit answered %0d", wresp));
+      env.read_status(status);
+      if (status[AJK_STAT_COMMITTING] || !status[AJK_STAT_ENABLED])
+        fail($sformatf("STATUS 0x%08x after the commit", status));
+      env.enabled = 1;
+      env.set_enable(0);
+    end
+
     // READ AFTER WRITE
     for (int n = 0; n < 20; n++) begin
       bit [31:0] value = $urandom & 32'h0000_0FF7;
