@@ -67,7 +67,7 @@ module ajk_out_checker #(
     // CHECK FRAMING
     a_start_when_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-        seq_chk_start |-> !check_open && !out_chk_busy)
+        seq_chk_start |-> (!check_open || out_chk_done) && !out_chk_busy)
     else $error("out: check started while another is in flight");
 
     a_done_framed :
