@@ -239,6 +239,10 @@ estimate.
 
 ``ajk_out`` keeps the snapshot under check apart from the last checked one,
 and packs the last checked one. Its residual weight goes with it.
+``out_chk_done`` comes W + 1 cycles after ``seq_chk_start`` for W check
+words. The records reach the host 1 to 8 cycles after a job end is taken,
+one cycle for every posterior word, and in 1 cycle for a job with a packet
+error.
 
 Output unit and host
 --------------------
