@@ -72,6 +72,9 @@ class ajk_synd_driver;
     end
     vif.tvalid <= 0;
     vif.tlast  <= 0;
+    // A packet lost to reset still takes a cycle, so that a sender loop never spins in zero
+    // time while rst_n is low.
+    if (!accepted) @(posedge vif.clk);
     lock.put();
   endtask
 endclass
