@@ -126,6 +126,21 @@ package ajk_tb_pkg;
         cluster = new(name, env, code, 6, 20_000, 80_000);
         return cluster;
       end
+      "cluster_weights": begin
+        code = ajk_codes::overlapping();
+        code.name = "overlapping_extreme_weights";
+        code.type_w_rem[0] = 31;
+        code.type_w_pair[0] = -32;
+        code.type_w_rem[1] = -32;
+        code.type_w_pair[1] = 31;
+        code.type_w_rem[2] = -1;
+        code.type_w_pair[2] = 0;
+        code.type_w_rem[3] = 1;
+        code.type_w_pair[3] = -16;
+        code.damping = 15;
+        cluster = new(name, env, code);
+        return cluster;
+      end
       "layered_cross_row": begin
         code = ajk_codes::cross_row();
         code.name = "cross_row_layered";

@@ -138,8 +138,13 @@ class ajk_test_lift_max extends ajk_test;
   endfunction
 
   virtual task body();
+    ajk_code code;
     decode_random(ajk_codes::lift_max(), 12, 5_000, 40_000);
     decode_random(ajk_codes::lift_11x11(), 8, 5_000, 40_000);
+    code = ajk_codes::lift_11x11();
+    code.name = "lift_12x11";
+    code.lift_l = 12;
+    decode_random(code, 8, 5_000, 40_000);
   endtask
 endclass
 
