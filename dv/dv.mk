@@ -5,6 +5,8 @@ DV_TEST_LIST    := dv/tests/tests.list
 DV_TEST_DIR     := $(BUILD)/test
 DV_TEST_TIMEOUT ?= 420
 DV_CHECKERS     := $(wildcard rtl/checkers/*.sv)
+# the proved properties run in every simulation too
+DV_FORMAL_F     := dv/formal/ajk_formal_checkers.f
 DV_MODEL_C      := dv/model/ajk_model.c dv/model/ajk_model_float.c dv/model/ajk_case.c \
                    dv/model/ajk_dpi.c
 DV_BUILDS       := default no_cluster no_soft
@@ -32,7 +34,7 @@ dv_seed  = $(DV_SEED_$(notdir $(1)))
 
 # One simulation. The status file holds pass or fail; a run passes only when the simulator
 # exits 0 and the log carries the test's own pass line.
-dv_sim = $(SIM) -f $(RTL_F) $(DV_CHECKERS) -f $(DV_TB_F) $(DV_MODEL_C) -Idv/model --top tb \
+dv_sim = $(SIM) -f $(RTL_F) $(DV_CHECKERS) -f $(DV_FORMAL_F) -f $(DV_TB_F) $(DV_MODEL_C) -Idv/model --top tb \
   --seed $(2) $(call SIM_RANDOM_STATE,$(2),$(TOP)) $(DV_PARAMS_$(3)) +TEST=$(1)
 
 $(DV_TEST_DIR)/%.status:
@@ -91,4 +93,5 @@ DV_VL_FLAGS ?=
 dv-verilate:
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(DV_VL_FLAGS) \
 	  -Mdir $(DV_VL_DIR)/$(DV_BUILD) -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
-	  -f $(RTL_F) $(DV_CHECKERS) -f $(DV_TB_F) $(DV_MODEL_C) --top-module tb $(DV_PARAMS_$(DV_BUILD))
+	  -f $(RTL_F) $(DV_CHECKERS) -f $(DV_FORMAL_F) -f $(DV_TB_F) $(DV_MODEL_C) --top-module tb \
+	  $(DV_PARAMS_$(DV_BUILD))
