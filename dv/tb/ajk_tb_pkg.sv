@@ -23,6 +23,7 @@ package ajk_tb_pkg;
 `include "ajk_tests_regs.svh"
 `include "ajk_tests_decode.svh"
 `include "ajk_tests_control.svh"
+`include "ajk_tests_accuracy.svh"
 
   function automatic ajk_test ajk_make_test(string name, ajk_env env);
     ajk_code code;
@@ -183,6 +184,10 @@ package ajk_tb_pkg;
       "stress": begin
         reset_traffic = new(name, env, 1);
         return reset_traffic;
+      end
+      "accuracy", "accuracy_reduced": begin
+        ajk_test_accuracy accuracy = new(name, env);
+        return accuracy;
       end
       default: return null;
     endcase
