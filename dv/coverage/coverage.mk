@@ -1,6 +1,9 @@
 # Line and branch coverage of the RTL over the test list on the default build, measured with
 # Verilator because the simulator counts none.
 
+BUILD ?= build
+JOBS  ?= $(shell nproc)
+
 COV_BUILD     := $(BUILD)/coverage
 COV_OBJ       := $(COV_BUILD)/obj
 COV_BIN       := $(COV_OBJ)/Vtb
@@ -32,7 +35,7 @@ COV_VERILATOR := verilator --binary --timing --assert --coverage-line --coverage
 coverage: coverage-build
 	@rm -rf $(COV_RUN_DIR)
 	@mkdir -p $(COV_RUN_DIR)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) \
+	@$(MAKE) --no-print-directory -f dv/coverage/coverage.mk BUILD=$(BUILD) -k -j$(JOBS) \
 	  $(addprefix $(COV_RUN_DIR)/,$(addsuffix .status,$(COV_RUNS))) || true
 	@python3 dv/coverage/coverage_report.py --runs $(COV_RUN_DIR) --tests dv/tests/tests.list \
 	  --exclude $(COV_EXCLUDE) --target $(COV_TARGET) --out $(COV_BUILD) $(COV_RUNS)
@@ -47,13 +50,16 @@ $(COV_BIN): $(COV_SOURCES) rtl/ajk.f rtl/ajk_checkers.f dv/formal/ajk_formal_che
 	  > $(COV_BUILD)/build.log 2>&1 || \
 	  { grep -E '^%Error' $(COV_BUILD)/build.log; echo "coverage: the testbench does not build, see $(COV_BUILD)/build.log"; exit 1; }
 
-# One run: the status file holds pass or fail, and the coverage data lands beside it.
+# One run: the status file holds pass or fail, and the coverage data lands beside it. A failed
+# assertion is logged and the run goes on to the end, so that its coverage is still written.
 $(COV_RUN_DIR)/%.status: $(COV_BIN)
 	@timeout $(COV_TIMEOUT) $(COV_BIN) +TEST=$(basename $*) +verilator+seed+$(COV_SEED_$*) \
-	  +verilator+rand+reset+2 +verilator+coverage+file+$(COV_RUN_DIR)/$*.dat \
+	  +verilator+rand+reset+2 +verilator+error+limit+100 \
+	  +verilator+coverage+file+$(COV_RUN_DIR)/$*.dat \
 	  > $(COV_RUN_DIR)/$*.log 2>&1; \
 	status=$$?; \
 	if [ $$status -eq 124 ]; then echo "wall-clock limit of $(COV_TIMEOUT) s" >> $(COV_RUN_DIR)/$*.log; fi; \
-	if [ $$status -eq 0 ] && grep -q "^TEST PASSED $(basename $*)$$" $(COV_RUN_DIR)/$*.log; \
+	if [ $$status -eq 0 ] && ! grep -q '%Error' $(COV_RUN_DIR)/$*.log && \
+	  grep -q "^TEST PASSED $(basename $*)$$" $(COV_RUN_DIR)/$*.log; \
 	then echo pass > $@; else echo fail > $@; fi; \
 	echo "coverage run $* $$(cat $@)"

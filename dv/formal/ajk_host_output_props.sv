@@ -4,7 +4,7 @@ module ajk_host_output_props #(
     parameter integer FORMAL             = 0,
     parameter integer SOFT_OUTPUT_ENABLE = 1,
     parameter integer CHECK_CONTROL      = 1,
-    parameter integer CHECK_DATA         = 1
+    parameter integer CHECK_DATA         = 3  // 1 result data, 2 soft data, 3 both
 ) (
     input wire              clk,
     input wire              rst_n,
@@ -68,29 +68,27 @@ module ajk_host_output_props #(
 
   reg                  res_held_q;
   reg  [  COUNT_W-1:0] res_beats_q;
-  reg  [  COUNT_W-1:0] res_sent_q;
+  reg  [  COUNT_W-1:0] res_left_q;  // beats still to send
   reg  [AJK_TAG_W-1:0] res_tag_q;
-  reg  [  COUNT_W-1:0] res_pick_q;
+  reg  [  COUNT_W-1:0] res_pick_q;  // beats left when the picked beat is sent
   reg  [ AJK_BEAT_W-1:0] res_word_q;
   reg                  res_lost_q;  // a record handed over onto a packet still in the buffer
 
-  wire res_last_send = res_send && (res_sent_q + 1'b1 == res_beats_q);
+  wire res_last_send = res_send && (res_left_q == 7'd1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       res_held_q <= 1'b0;
-      res_sent_q <= {COUNT_W{1'b0}};
+      res_left_q <= {COUNT_W{1'b0}};
       res_lost_q <= 1'b0;
     end else begin
       if (res_handover && res_held_q && !res_last_send) res_lost_q <= 1'b1;
       if (res_handover) begin
         res_held_q <= 1'b1;
-        res_sent_q <= {COUNT_W{1'b0}};
-      end else if (res_last_send) begin
-        res_held_q <= 1'b0;
-        res_sent_q <= {COUNT_W{1'b0}};
+        res_left_q <= res_beats;
       end else if (res_send) begin
-        res_sent_q <= res_sent_q + 1'b1;
+        res_held_q <= !res_last_send;
+        res_left_q <= res_left_q - 1'b1;
       end
     end
   end
@@ -99,7 +97,7 @@ module ajk_host_output_props #(
     if (res_handover) begin
       res_beats_q <= res_beats;
       res_tag_q   <= out_res_status[AJK_RES_TAG_LSB+:AJK_TAG_W];
-      res_pick_q  <= res_pick;
+      res_pick_q  <= res_beats - res_pick;
       res_word_q  <= res_image[res_pick*AJK_BEAT_W+:AJK_BEAT_W];
     end
   end
@@ -107,29 +105,27 @@ module ajk_host_output_props #(
   // SHADOW SOFT PACKET
   reg                    soft_held_q;
   reg  [    COUNT_W-1:0] soft_beats_q;
-  reg  [    COUNT_W-1:0] soft_sent_q;
+  reg  [    COUNT_W-1:0] soft_left_q;
   reg  [  AJK_TAG_W-1:0] soft_tag_q;
   reg  [    COUNT_W-1:0] soft_pick_q;
   reg  [ AJK_BEAT_W-1:0] soft_word_q;
   reg                    soft_lost_q;
 
-  wire soft_last_send = soft_send && (soft_sent_q + 1'b1 == soft_beats_q);
+  wire soft_last_send = soft_send && (soft_left_q == 7'd1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       soft_held_q <= 1'b0;
-      soft_sent_q <= {COUNT_W{1'b0}};
+      soft_left_q <= {COUNT_W{1'b0}};
       soft_lost_q <= 1'b0;
     end else begin
       if (soft_handover && soft_held_q && !soft_last_send) soft_lost_q <= 1'b1;
       if (soft_handover) begin
         soft_held_q <= 1'b1;
-        soft_sent_q <= {COUNT_W{1'b0}};
-      end else if (soft_last_send) begin
-        soft_held_q <= 1'b0;
-        soft_sent_q <= {COUNT_W{1'b0}};
+        soft_left_q <= soft_beats;
       end else if (soft_send) begin
-        soft_sent_q <= soft_sent_q + 1'b1;
+        soft_held_q <= !soft_last_send;
+        soft_left_q <= soft_left_q - 1'b1;
       end
     end
   end
@@ -138,7 +134,7 @@ module ajk_host_output_props #(
     if (soft_handover) begin
       soft_beats_q <= soft_beats;
       soft_tag_q   <= out_res_status[AJK_RES_TAG_LSB+:AJK_TAG_W];
-      soft_pick_q  <= soft_pick;
+      soft_pick_q  <= soft_beats - soft_pick;
       soft_word_q  <= out_soft_record[soft_pick*AJK_BEAT_W+:AJK_BEAT_W];
     end
   end
@@ -193,15 +189,25 @@ module ajk_host_output_props #(
   `AJK_ENV(env_columns_static, disable iff (!rst_n) !(out_res_valid || $past(out_res_valid)) ||
                                cfg_columns == $past(cfg_columns))
   `AJK_ENV(env_res_into_free, disable iff (!rst_n) !out_res_valid || host_res_ready)
-  `AJK_ENV(env_correction_clean, disable iff (!rst_n) !out_res_valid || (out_res_correction & ~column_mask) == 0)
 
   generate
     if (SOFT_OUTPUT_ENABLE != 0) begin : g_env_soft
       `AJK_ENV(env_soft_with_result, disable iff (!rst_n) out_soft_valid == out_res_valid)
       `AJK_ENV(env_soft_into_free, disable iff (!rst_n) !out_soft_valid || host_soft_ready)
-      `AJK_ENV(env_soft_clean, disable iff (!rst_n) !out_soft_valid || (out_soft_record & ~soft_mask) == 0)
     end else begin : g_env_no_soft
       `AJK_ENV(env_soft_absent, disable iff (!rst_n) !out_soft_valid)
+    end
+
+    // The fields past the last column matter to the data properties only, and leaving them out
+    // of the other proofs keeps their models small.
+    if (CHECK_DATA == 1 || CHECK_DATA == 3) begin : g_env_res_clean
+      `AJK_ENV(env_correction_clean, disable iff (!rst_n)
+               !out_res_valid || (out_res_correction & ~column_mask) == 0)
+    end
+
+    if (CHECK_DATA >= 2 && SOFT_OUTPUT_ENABLE != 0) begin : g_env_soft_clean
+      `AJK_ENV(env_soft_clean, disable iff (!rst_n)
+               !out_soft_valid || (out_soft_record & ~soft_mask) == 0)
     end
   endgenerate
 
@@ -227,7 +233,7 @@ module ajk_host_output_props #(
 
       host_output_res_tlast :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !m_axis_res_tvalid || m_axis_res_tlast == (res_sent_q + 1'b1 == res_beats_q));
+          !m_axis_res_tvalid || m_axis_res_tlast == (res_left_q == 7'd1));
 
       host_output_res_stable :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -252,7 +258,7 @@ module ajk_host_output_props #(
 
         host_output_soft_tlast :
         assert property (@(posedge clk) disable iff (!rst_n)
-            !m_axis_soft_tvalid || m_axis_soft_tlast == (soft_sent_q + 1'b1 == soft_beats_q));
+            !m_axis_soft_tvalid || m_axis_soft_tlast == (soft_left_q == 7'd1));
 
         host_output_soft_stable :
         assert property (@(posedge clk) disable iff (!rst_n)
@@ -270,27 +276,26 @@ module ajk_host_output_props #(
   // The picked beat of every packet carries the word handed over at its position, and tdata
   // holds under backpressure.
   generate
-    if (CHECK_DATA != 0) begin : g_data
+    if (CHECK_DATA == 1 || CHECK_DATA == 3) begin : g_res_data
       host_output_res_data :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(m_axis_res_tvalid && res_sent_q == res_pick_q) || m_axis_res_tdata == res_word_q);
+          !(m_axis_res_tvalid && res_left_q == res_pick_q) || m_axis_res_tdata == res_word_q);
 
       host_output_res_data_stable :
       assert property (@(posedge clk) disable iff (!rst_n)
           !$past(m_axis_res_tvalid && !m_axis_res_tready) ||
           m_axis_res_tdata == $past(m_axis_res_tdata));
+    end
 
-      if (SOFT_OUTPUT_ENABLE != 0) begin : g_soft_data
-        host_output_soft_data :
-        assert property (@(posedge clk) disable iff (!rst_n)
-            !(m_axis_soft_tvalid && soft_sent_q == soft_pick_q) ||
-            m_axis_soft_tdata == soft_word_q);
+    if (CHECK_DATA >= 2 && SOFT_OUTPUT_ENABLE != 0) begin : g_soft_data
+      host_output_soft_data :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(m_axis_soft_tvalid && soft_left_q == soft_pick_q) || m_axis_soft_tdata == soft_word_q);
 
-        host_output_soft_data_stable :
-        assert property (@(posedge clk) disable iff (!rst_n)
-            !$past(m_axis_soft_tvalid && !m_axis_soft_tready) ||
-            m_axis_soft_tdata == $past(m_axis_soft_tdata));
-      end
+      host_output_soft_data_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !$past(m_axis_soft_tvalid && !m_axis_soft_tready) ||
+          m_axis_soft_tdata == $past(m_axis_soft_tdata));
     end
   endgenerate
 
@@ -305,7 +310,7 @@ module ajk_host_output_props #(
 
   host_output_cover_res_stall :
   cover property (@(posedge clk) disable iff (!rst_n)
-      m_axis_res_tvalid && !m_axis_res_tready && res_sent_q == 7'd1);
+      m_axis_res_tvalid && !m_axis_res_tready && res_left_q == res_beats_q - 7'd1);
   host_output_cover_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) res_last_send && res_handover);
   host_output_cover_res_six :

@@ -7,7 +7,7 @@ module ajk_seq_formal #(
     parameter integer ACC_BOUND      = 16,
     parameter integer CHECK_BOUND    = 8,
     parameter integer READY_BOUND    = 8,
-    parameter integer PROGRESS_BOUND = 200,
+    parameter integer STALL_BOUND    = 24,
     parameter integer CHECK_PROGRESS = 0
 ) (
     input wire               clk,
@@ -33,8 +33,8 @@ module ajk_seq_formal #(
   localparam integer PIPE_TAIL = 3;  // cycles a non-flagged beat keeps the pipeline busy
 
   // CONFIGURATION
-  localparam [3:0] LIFT_M = (CONFIG == 2) ? 4'd2 : 4'd2;
-  localparam FOLD2 = (CONFIG == 2);
+  localparam [3:0] LIFT_M = 4'd2;
+  localparam [0:0] FOLD2 = (CONFIG == 2);
   localparam [6:0] LANE_COUNT = 7'd4;
   localparam [7:0] ROWS = 8'd8;
   localparam [15:0] ROW_WEIGHT = (CONFIG == 0) ? {4'd0, 4'd0, 4'd3, 4'd2} :
@@ -154,7 +154,7 @@ module ajk_seq_formal #(
       .ACC_BOUND     (ACC_BOUND),
       .CHECK_BOUND   (CHECK_BOUND),
       .READY_BOUND   (READY_BOUND),
-      .PROGRESS_BOUND(PROGRESS_BOUND),
+      .STALL_BOUND   (STALL_BOUND),
       .CHECK_SAFETY  (CHECK_PROGRESS == 0),
       .CHECK_PROGRESS(CHECK_PROGRESS)
   ) u_props (
@@ -162,6 +162,12 @@ module ajk_seq_formal #(
       .rst_n           (rst_n),
       .cfg_iter_cap    (cfg_iter_cap),
       .cfg_layered     (cfg_layered),
+      .cfg_fold2       (FOLD2),
+      .cfg_row_weight  (ROW_WEIGHT),
+      .cfg_row_plain   (ROW_PLAIN),
+      .cfg_type_count  (TYPE_COUNT),
+      .cfg_type_row1   (32'd0),
+      .cfg_type_row2   (32'd0),
       .host_job_valid  (host_job_valid),
       .host_job_tag    (host_job_tag),
       .host_job_error  (host_job_error),
@@ -189,10 +195,10 @@ module ajk_seq_formal #(
       .vnu_idle        (pipe_idle)
   );
 
-  // SMALL CAP
-  // Three checks a job keep the progress bound short. The cap changes only with the core empty.
+  // SMALL SIZE
+  // Four checks a job at most, to keep the iteration and check counters short.
   always @(*) begin
-    assume (cfg_iter_cap <= 8'd2);
+    assume (cfg_iter_cap <= 8'd3);
   end
 
 endmodule

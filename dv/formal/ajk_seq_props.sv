@@ -4,15 +4,22 @@ module ajk_seq_props #(
     parameter integer FORMAL         = 0,
     parameter integer ACC_BOUND      = 16,  // drain-flagged beat to vnu_acc_last
     parameter integer CHECK_BOUND    = 8,   // seq_chk_start to out_chk_done
-    parameter integer READY_BOUND    = 8,   // longest run of out_done_ready at 0
-    parameter integer PROGRESS_BOUND = 1000000,  // seq_job_take to seq_done_valid
+    parameter integer READY_BOUND    = 8,   // longest run of out_done_ready or out_idle at 0
+    parameter integer STALL_BOUND    = 32,  // cycles in a job with nothing issued or awaited
+    parameter integer JOB_WATCHDOG   = 1000000,  // seq_job_take to seq_done_valid, simulation
     parameter integer CHECK_SAFETY   = 1,
-    parameter integer CHECK_PROGRESS = 1
+    parameter integer CHECK_PROGRESS = 3  // 1 idle wait, 2 beats an iteration, 3 both
 ) (
     input wire       clk,
     input wire       rst_n,
     input wire [7:0] cfg_iter_cap,
     input wire       cfg_layered,
+    input wire       cfg_fold2,
+    input wire [15:0] cfg_row_weight,
+    input wire [3:0] cfg_row_plain,
+    input wire [4:0] cfg_type_count,
+    input wire [31:0] cfg_type_row1,
+    input wire [31:0] cfg_type_row2,
     input wire       host_job_valid,
     input wire [7:0] host_job_tag,
     input wire [1:0] host_job_error,
@@ -43,7 +50,7 @@ module ajk_seq_props #(
   `include "ajk_defs.vh"
   `include "ajk_formal_env.svh"
 
-  localparam integer AGE_W = $clog2(PROGRESS_BOUND + 1) + 1;
+  localparam integer AGE_W = (FORMAL != 0) ? 8 : $clog2(JOB_WATCHDOG + 1) + 1;
   localparam integer COUNT_W = 9;
 
   // SHADOW JOB
@@ -282,11 +289,74 @@ module ajk_seq_props #(
   endgenerate
 
   // PROPERTIES: PROGRESS
+  // A job ends in bounded time because no iteration issues more beats than its passes hold,
+  // no more than ITER_CAP + 1 checks run, and the sequencer never waits without a beat, a drain,
+  // a check or a busy pipeline to wait for. With the response bounds of the environment this
+  // gives at most B + C·CHECK_BOUND + B·ACC_BOUND + (2B + C + 1)·STALL_BOUND cycles, where
+  // B = (ITER_CAP + 2)·beats_per_iteration and C = ITER_CAP + 1.
+  reg [11:0] pass_beats;
+  integer row;
+  integer type_index;
+
+  always @(*) begin
+    pass_beats = 12'd0;
+    for (row = 0; row < AJK_MAX_BLOCK_ROWS; row = row + 1) begin
+      if (cfg_row_plain[row]) pass_beats = pass_beats + {8'd0, cfg_row_weight[row*4+:4]};
+    end
+    for (type_index = 0; type_index < AJK_MAX_TYPES; type_index = type_index + 1) begin
+      if (type_index < cfg_type_count) begin
+        pass_beats = pass_beats + {7'd0, cfg_row_weight[cfg_type_row1[type_index*2+:2]*4+:4], 1'b0};
+        if (cfg_type_row2[type_index*2+:2] != cfg_type_row1[type_index*2+:2]) begin
+          pass_beats = pass_beats +
+              {7'd0, cfg_row_weight[cfg_type_row2[type_index*2+:2]*4+:4], 1'b0};
+        end
+      end
+    end
+  end
+
+  wire [12:0] beats_per_iteration = cfg_fold2 ? {pass_beats, 1'b0} : {1'b0, pass_beats};
+
+  // A short counter in the proof, which saturates far above the pass sizes it is run with.
+  localparam integer BEAT_COUNT_W = (FORMAL != 0) ? 5 : 13;
+
+  reg  [BEAT_COUNT_W-1:0] beats_since_check_q;
+  reg  [ 7:0] stall_age_q;
+
+  // Simulation also lets output backpressure excuse a wait. The proof bounds it instead.
+  wire output_wait = (FORMAL == 0) && (!out_done_ready || !out_idle);
+  wire stalled = core_held_q && !seq_rd_valid && !drain_open_q && !check_open_q && all_idle &&
+                 !done && !output_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_since_check_q <= {BEAT_COUNT_W{1'b0}};
+      stall_age_q         <= 8'd0;
+    end else begin
+      if (take || seq_chk_start) beats_since_check_q <= {BEAT_COUNT_W{1'b0}};
+      else if (seq_rd_valid && beats_since_check_q != {BEAT_COUNT_W{1'b1}})
+        beats_since_check_q <= beats_since_check_q + 1'b1;
+      stall_age_q <= (stalled && stall_age_q != 8'hff) ? stall_age_q + 1'b1 : 8'd0;
+    end
+  end
+
   generate
-    if (CHECK_PROGRESS != 0) begin : g_progress
-      seq_job_ends_in_bound :
+    if (CHECK_PROGRESS == 1 || CHECK_PROGRESS == 3) begin : g_progress_wait
+      seq_no_idle_wait :
+      assert property (@(posedge clk) disable iff (!rst_n) stall_age_q < STALL_BOUND[7:0]);
+    end
+
+    if (CHECK_PROGRESS >= 2) begin : g_progress_beats
+      seq_beats_per_iteration :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !core_held_q || core_age_q < PROGRESS_BOUND[AGE_W-1:0]);
+          !seq_rd_valid ||
+          {{(13 - BEAT_COUNT_W) {1'b0}}, beats_since_check_q} < beats_per_iteration);
+    end
+
+    // A plain time limit in simulation, where output backpressure has no bound.
+    if (FORMAL == 0) begin : g_watchdog
+      seq_job_watchdog :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !core_held_q || core_age_q < JOB_WATCHDOG[AGE_W-1:0]);
     end
   endgenerate
 

@@ -1,21 +1,29 @@
 # Proofs of the syndrome input, the output buffers and the sequencer, with cover runs that
 # show the proof environments are not vacuous. Every task runs in its own folder.
 
+BUILD ?= build
+JOBS  ?= $(shell nproc)
+
 FORMAL_DIR     := dv/formal
 FORMAL_BUILD   := $(abspath $(BUILD))/formal
 FORMAL_TASKS   := host_input/prove host_input/cover \
-                  host_output/prove_soft host_output/prove_no_soft host_output/cover \
-                  seq/prove_plain seq/prove_cluster seq/prove_fold2 seq/cover
-FORMAL_TIMEOUT ?= 900
+                  host_output/prove_soft host_output/prove_no_soft \
+                  host_output/data_soft host_output/data_no_soft host_output/soft_data \
+                  host_output/cover \
+                  seq/prove_plain seq/prove_cluster seq/prove_fold2 \
+                  seq/progress_plain seq/progress_cluster seq/progress_fold2 \
+                  seq/beats_plain seq/beats_cluster seq/beats_fold2 \
+                  seq/cover_plain seq/cover_cluster seq/cover_fold2
+FORMAL_TIMEOUT ?= 600
 
 .PHONY: formal formal-run
 
 formal:
 	@rm -rf $(FORMAL_BUILD)
 	@mkdir -p $(FORMAL_BUILD)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) \
+	@$(MAKE) --no-print-directory -f dv/formal/formal.mk BUILD=$(BUILD) -k -j$(JOBS) \
 	  $(addprefix $(FORMAL_BUILD)/,$(addsuffix .done,$(subst /,.,$(FORMAL_TASKS)))) || true
-	@python3 $(FORMAL_DIR)/formal_summary.py $(FORMAL_BUILD) $(FORMAL_DIR) $(subst /,.,$(FORMAL_TASKS))
+	@python3 $(FORMAL_DIR)/formal_summary.py $(FORMAL_BUILD) $(subst /,.,$(FORMAL_TASKS))
 
 $(FORMAL_BUILD)/%.done:
 	@cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) \

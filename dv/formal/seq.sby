@@ -1,8 +1,3 @@
-# Safety tasks prove every job, drain and check property at four lanes. Progress tasks prove
-# that a job ends within 200 cycles of its take with ITER_CAP at most 2, under the response
-# bounds of the pipeline model (vnu_acc_last within 16 cycles of a drain-flagged beat,
-# out_chk_done within 8 of seq_chk_start, out_done_ready and out_idle never low for 8).
-
 [tasks]
 prove_plain: safety
 prove_cluster: safety
@@ -10,6 +5,9 @@ prove_fold2: safety
 progress_plain: progress
 progress_cluster: progress
 progress_fold2: progress
+beats_plain: beats
+beats_cluster: beats
+beats_fold2: beats
 cover_plain: cover
 cover_cluster: cover
 cover_fold2: cover
@@ -17,12 +15,15 @@ cover_fold2: cover
 [options]
 safety: mode prove
 progress: mode prove
+beats: mode bmc
+beats: depth 48
 cover: mode cover
 cover: depth 40
 
 [engines]
 safety: abc pdr
 progress: abc pdr
+beats: abc bmc3
 cover: smtbmc yices
 
 [script]
@@ -32,6 +33,9 @@ prove_fold2: read_slang -I. ajk_seq_unpack.v ajk_seq_beat.v ajk_seq_osc.v ajk_se
 progress_plain: read_slang -I. ajk_seq_unpack.v ajk_seq_beat.v ajk_seq_osc.v ajk_seq.v ajk_seq_props.sv ajk_seq_formal.sv --top ajk_seq_formal -G CONFIG=0 -G CHECK_PROGRESS=1
 progress_cluster: read_slang -I. ajk_seq_unpack.v ajk_seq_beat.v ajk_seq_osc.v ajk_seq.v ajk_seq_props.sv ajk_seq_formal.sv --top ajk_seq_formal -G CONFIG=1 -G CHECK_PROGRESS=1
 progress_fold2: read_slang -I. ajk_seq_unpack.v ajk_seq_beat.v ajk_seq_osc.v ajk_seq.v ajk_seq_props.sv ajk_seq_formal.sv --top ajk_seq_formal -G CONFIG=2 -G CHECK_PROGRESS=1
+beats_plain: read_slang -I. ajk_seq_unpack.v ajk_seq_beat.v ajk_seq_osc.v ajk_seq.v ajk_seq_props.sv ajk_seq_formal.sv --top ajk_seq_formal -G CONFIG=0 -G CHECK_PROGRESS=2
+beats_cluster: read_slang -I. ajk_seq_unpack.v ajk_seq_beat.v ajk_seq_osc.v ajk_seq.v ajk_seq_props.sv ajk_seq_formal.sv --top ajk_seq_formal -G CONFIG=1 -G CHECK_PROGRESS=2
+beats_fold2: read_slang -I. ajk_seq_unpack.v ajk_seq_beat.v ajk_seq_osc.v ajk_seq.v ajk_seq_props.sv ajk_seq_formal.sv --top ajk_seq_formal -G CONFIG=2 -G CHECK_PROGRESS=2
 cover_plain: read_slang -I. ajk_seq_unpack.v ajk_seq_beat.v ajk_seq_osc.v ajk_seq.v ajk_seq_props.sv ajk_seq_formal.sv --top ajk_seq_formal -G CONFIG=0 -G CHECK_PROGRESS=0
 cover_cluster: read_slang -I. ajk_seq_unpack.v ajk_seq_beat.v ajk_seq_osc.v ajk_seq.v ajk_seq_props.sv ajk_seq_formal.sv --top ajk_seq_formal -G CONFIG=1 -G CHECK_PROGRESS=0
 cover_fold2: read_slang -I. ajk_seq_unpack.v ajk_seq_beat.v ajk_seq_osc.v ajk_seq.v ajk_seq_props.sv ajk_seq_formal.sv --top ajk_seq_formal -G CONFIG=2 -G CHECK_PROGRESS=0
