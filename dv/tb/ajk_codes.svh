@@ -190,6 +190,45 @@ class ajk_codes;
     return c;
   endfunction
 
+  // A random cluster code: small lifts make equal monomial differences, and so 4-cycles,
+  // likely. Types are drawn from the legal candidates until the requested number commits.
+  static function ajk_code random_cluster(string name);
+    ajk_code c;
+    int found[$][6];
+    forever begin
+      int l = $urandom_range(12, 2);
+      int m = $urandom_range(6, 1);
+      int rows = $urandom_range(2, 1);
+      int cols = $urandom_range(4, 2);
+      int want;
+      c = new(name);
+      if (l * m * rows > 144 || l * m * cols > 288) continue;
+      c.set_geometry(l, m, rows, cols);
+      for (int r = 0; r < rows; r++) begin
+        int d = $urandom_range(7, 4);
+        for (int k = 0; k < d; k++)
+          c.add_slot(r, $urandom_range(cols - 1, 0), $urandom_range(l - 1, 0),
+                     $urandom_range(m - 1, 0));
+      end
+      if (c.commit_error(1) != AJK_ERR_NONE) continue;
+      c.candidate_types(found);
+      if (found.size() == 0) continue;
+      found.shuffle();
+      want = $urandom_range(4, 1);
+      foreach (found[n]) begin
+        if (c.type_count == want) break;
+        c.add_type(found[n][0], found[n][1], found[n][2], found[n][3], found[n][4], found[n][5],
+                   $urandom_range(24, 0) - 8, $urandom_range(24, 0) - 8);
+        if (c.commit_error(1) != AJK_ERR_NONE) c.type_count--;
+      end
+      for (int g = 0; g < 8; g++) c.prior[g] = $urandom_range(80, 8);
+      c.iter_cap = $urandom_range(20, 4);
+      c.damping = $urandom_range(8, 0);
+      c.layered = $urandom_range(1, 0);
+      return c;
+    end
+  endfunction
+
   // A plain code of random geometry and slots that passes every commit rule.
   static function ajk_code random_plain(string name);
     ajk_code c;

@@ -32,6 +32,7 @@ package ajk_tb_pkg;
     ajk_test_decode_gross decode_gross;
     ajk_test_decode_random_codes decode_random_codes;
     ajk_test_zero_syndrome zero_syndrome;
+    ajk_test_random_cluster_codes random_cluster_codes;
     ajk_test_rank_deficient rank_deficient;
     ajk_test_saturating_priors saturating_priors;
     ajk_test_lift_one lift_one;
@@ -61,6 +62,10 @@ package ajk_tb_pkg;
       "decode_random_codes": begin
         decode_random_codes = new(env);
         return decode_random_codes;
+      end
+      "random_cluster_codes": begin
+        random_cluster_codes = new(env);
+        return random_cluster_codes;
       end
       "zero_syndrome": begin
         zero_syndrome = new(env);

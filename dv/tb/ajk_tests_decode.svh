@@ -28,6 +28,25 @@ class ajk_test_decode_random_codes extends ajk_test;
   endtask
 endclass
 
+class ajk_test_random_cluster_codes extends ajk_test;
+  function new(ajk_env env);
+    super.new("random_cluster_codes", env);
+  endfunction
+
+  virtual task body();
+    for (int n = 0; n < 6; n++) begin
+      ajk_code code = ajk_codes::random_cluster($sformatf("random_cluster_%0d", n));
+      $display("[%0d] %s", env.cycle(), code.describe());
+      for (int t = 0; t < code.type_count; t++)
+        $display("  type %0d: rows %0d %0d, slots %0d %0d / %0d %0d, weights %0d %0d%s", t,
+                 code.type_row1[t], code.type_row2[t], code.type_s1a[t], code.type_s1b[t],
+                 code.type_s2a[t], code.type_s2b[t], code.type_w_rem[t], code.type_w_pair[t],
+                 code.type_self_mirror(t) ? ", self-mirror" : "");
+      decode_random(code, 6, 2_000, 30_000);
+    end
+  endtask
+endclass
+
 class ajk_test_zero_syndrome extends ajk_test;
   function new(ajk_env env);
     super.new("zero_syndrome", env);
