@@ -186,6 +186,32 @@ or the difference of contributions (layered), sums the planes, has
 the posterior word. ``vnu_acc_last`` pulses in the cycle after the
 accumulation of a beat that carries the drain flag.
 
+Write path between the variable unit and the message unit, counted from an
+emit beat at the variable unit in cycle E:
+
+==================================  =====  ===========  ==========================================
+signal                              from   width        meaning
+==================================  =====  ===========  ==========================================
+``vnu_wr_valid``                    vnu    1            damped beat at E + 1, written to the bank
+                                                        not being read, enabled planes only
+``vnu_wr_entry``                    vnu    8            edge entry
+``vnu_wr_plane_en``                 vnu    2            planes written
+``vnu_wr_msg0``, ``vnu_wr_msg1``    vnu    L·10         damped unweighted messages
+``vnu_sum_valid``                   vnu    1            plane sum in check layout at E + 3
+``vnu_sum_delta``                   vnu    L·12         the sum
+``vnu_sum_group_rot``, ``_lane_rot``  vnu  7, 4         rotations of the slot
+``msg_sh_valid``                    msg    1            the sum in column layout at E + 4
+``msg_sh_delta``                    msg    L·12         the rotated sum
+==================================  =====  ===========  ==========================================
+
+The word is accumulated at E + 4 and ``vnu_acc_last`` pulses at E + 5. When
+two beats in a row hit one word, the second takes the first one's result by
+forwarding. Damping is computed as ((16 − α)·μnew + α·μold + 8) >> 4, which
+equals the specified form. A read or a snapshot in the cycle of a job start,
+swap or layer end sees the state after the pulse. No pulse comes while a beat
+is in the variable unit's last two stages, pulses are at least two cycles
+apart, and ``seq_bank`` never changes while a beat is in flight.
+
 Sequencer and variable unit
 ---------------------------
 
