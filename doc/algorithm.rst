@@ -55,23 +55,23 @@ Fixed-point operations
   and never leave this range.
 - f(t) is the correction table, ln(1 + e^−t) in LLR units, for t ≥ 0:
 
-  ====  ====================================================================
-  t     f(t)
-  ====  ====================================================================
-  0     6
-  1–2   5
-  3–4   4
-  5–8   3
-  9–12  2
-  13–21 1
-  ≥ 22  0
-  ====  ====================================================================
+  ======  ======
+  t       f(t)
+  ======  ======
+  0       6
+  1–2     5
+  3–4     4
+  5–8     3
+  9–12    2
+  13–21   1
+  ≥ 22    0
+  ======  ======
 
   It is round(8·ln(1 + e^(−t/8))).
-- a ⊞ b = sat10(σ·min(|a|, |b|) + f(|a + b|) − f(|a − b|)), with σ = −1
+- a ⊞ b = sat10(σ·min(abs(a), abs(b)) + f(abs(a + b)) − f(abs(a − b))), with σ = −1
   when exactly one of a, b is negative and +1 otherwise. The sum and
   difference are formed without overflow.
-- max*(x, y) = max(x, y) + f(|x − y|), exact (no saturation).
+- max*(x, y) = max(x, y) + f(abs(x − y)), exact (no saturation).
 - ⊞ over a sequence v0, …, vn−1 is a fold in sequence order. A fold over an
   empty sequence is empty, x ⊞ empty = x, and a value that is empty at the
   end is +511.

@@ -89,18 +89,18 @@ into check layout, and with ``INVERSE`` = 1 back.
 Host and sequencer
 ------------------
 
-=====================  =====  ====  ===============================================
-signal                 from   width meaning
-=====================  =====  ====  ===============================================
-``host_job_valid``     host   1     a complete job waits in the input buffer
-``host_job_tag``       host   8     its tag
-``host_job_error``     host   2     0 decodable, 1 short, 2 long
-``host_job_syndrome``  host   144   its syndrome bits in natural order
-``seq_job_take``       seq    1     pulse, the job moves into the core
-``seq_busy``           seq    1     the core holds a job
-``host_abort_valid``   host   1     pulse, ``CTRL.ABORT`` written with 1
-``host_abort_tag``     host   8     ``CTRL.ABORT_TAG`` of that write
-=====================  =====  ====  ===============================================
+=====================  =====  =====  ===============================================
+signal                 from   width  meaning
+=====================  =====  =====  ===============================================
+``host_job_valid``     host   1      a complete job waits in the input buffer
+``host_job_tag``       host   8      its tag
+``host_job_error``     host   2      0 decodable, 1 short, 2 long
+``host_job_syndrome``  host   144    its syndrome bits in natural order
+``seq_job_take``       seq    1      pulse, the job moves into the core
+``seq_busy``           seq    1      the core holds a job
+``host_abort_valid``   host   1      pulse, ``CTRL.ABORT`` written with 1
+``host_abort_tag``     host   8      ``CTRL.ABORT_TAG`` of that write
+=====================  =====  =====  ===============================================
 
 Read beats
 ----------
@@ -176,7 +176,7 @@ signal                        from    width   meaning
 ``clu_em_old0``, ``_old1``    clu     L·10    μold, planes 0 and 1
 ``clu_em_plane_en``           clu     2       planes carrying a message
 ``clu_em_weight0``, ``_1``    clu     6       weight of each plane
-``clu_em_entry`` … ``_pass_last`` clu         as for cnu
+``clu_em_entry`` and others    clu     -       as for cnu
 ============================  ======  ======  =========================================
 
 ``ajk_vnu`` damps each plane, writes the damped messages through
@@ -192,14 +192,14 @@ emit beat at the variable unit in cycle E:
 ==================================  =====  ===========  ==========================================
 signal                              from   width        meaning
 ==================================  =====  ===========  ==========================================
-``vnu_wr_valid``                    vnu    1            damped beat at E + 1, written to the bank
-                                                        not being read, enabled planes only
+``vnu_wr_valid``                    vnu    1            damped beat at E + 1, to the other bank
 ``vnu_wr_entry``                    vnu    8            edge entry
 ``vnu_wr_plane_en``                 vnu    2            planes written
 ``vnu_wr_msg0``, ``vnu_wr_msg1``    vnu    L·10         damped unweighted messages
 ``vnu_sum_valid``                   vnu    1            plane sum in check layout at E + 3
 ``vnu_sum_delta``                   vnu    L·12         the sum
-``vnu_sum_group_rot``, ``_lane_rot``  vnu  7, 4         rotations of the slot
+``vnu_sum_group_rot``              vnu    7            group rotation of the slot
+``vnu_sum_lane_rot``               vnu    4            lane rotation of the slot
 ``msg_sh_valid``                    msg    1            the sum in column layout at E + 4
 ``msg_sh_delta``                    msg    L·12         the rotated sum
 ==================================  =====  ===========  ==========================================
