@@ -198,8 +198,8 @@ signal                              from   width        meaning
 ``vnu_wr_msg0``, ``vnu_wr_msg1``    vnu    L·10         damped unweighted messages
 ``vnu_sum_valid``                   vnu    1            plane sum in check layout at E + 3
 ``vnu_sum_delta``                   vnu    L·12         the sum
-``vnu_sum_group_rot``              vnu    7            group rotation of the slot
-``vnu_sum_lane_rot``               vnu    4            lane rotation of the slot
+``vnu_sum_group_rot``               vnu    7            group rotation of the slot
+``vnu_sum_lane_rot``                vnu    4            lane rotation of the slot
 ``msg_sh_valid``                    msg    1            the sum in column layout at E + 4
 ``msg_sh_delta``                    msg    L·12         the rotated sum
 ==================================  =====  ===========  ==========================================
