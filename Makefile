@@ -42,7 +42,10 @@ clean:
 # generated cases must match their generator
 test: cases-check
 
--include dv/model/model.mk
--include dv/dv.mk
--include dv/unit/clu/clu.mk
--include tools/synth.mk
+include dv/model/model.mk
+include dv/dv.mk
+include dv/unit/clu/clu.mk
+include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk
+include dv/formal/formal.mk
+include tools/synth.mk
