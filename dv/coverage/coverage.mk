@@ -9,6 +9,7 @@ COV_OBJ       := $(COV_BUILD)/obj
 COV_BIN       := $(COV_OBJ)/Vtb
 COV_RUN_DIR   := $(COV_BUILD)/run
 COV_TIMEOUT   ?= 900
+COV_MEMORY_KB ?= 4000000
 COV_TARGET    ?= 90
 COV_EXCLUDE   := dv/coverage/exclusions.txt
 COV_MODEL_C   := dv/model/ajk_model.c dv/model/ajk_model_float.c dv/model/ajk_case.c \
@@ -51,9 +52,10 @@ $(COV_BIN): $(COV_SOURCES) rtl/ajk.f rtl/ajk_checkers.f dv/formal/ajk_formal_che
 	  { grep -E '^%Error' $(COV_BUILD)/build.log; echo "coverage: the testbench does not build, see $(COV_BUILD)/build.log"; exit 1; }
 
 # One run: the status file holds pass or fail, and the coverage data lands beside it. A failed
-# assertion is logged and the run goes on to the end, so that its coverage is still written.
+# $error is logged and the run goes on to the end, so that its coverage is still written. The
+# memory cap stops a run that grows without bound before it starves the machine.
 $(COV_RUN_DIR)/%.status: $(COV_BIN)
-	@timeout $(COV_TIMEOUT) $(COV_BIN) +TEST=$(basename $*) +verilator+seed+$(COV_SEED_$*) \
+	@ulimit -v $(COV_MEMORY_KB); timeout $(COV_TIMEOUT) $(COV_BIN) +TEST=$(basename $*) +verilator+seed+$(COV_SEED_$*) \
 	  +verilator+rand+reset+2 +verilator+error+limit+100 \
 	  +verilator+coverage+file+$(COV_RUN_DIR)/$*.dat \
 	  > $(COV_RUN_DIR)/$*.log 2>&1; \

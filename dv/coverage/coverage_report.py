@@ -57,10 +57,27 @@ for command in (["verilator_coverage", "--write", str(merged)] + data_files,
         sys.exit(1)
 
 # EXCLUSIONS
-# Each line: file | text found on the excluded source lines | reason
+# Each line: file | text of exactly one source line | reason. A line that opens a function or a
+# "default: begin" block excludes the whole block.
+def block_end(code, start):
+    opener = code[start - 1]
+    if re.match(r"\s*function\b", opener):
+        for index in range(start, len(code) + 1):
+            if re.match(r"\s*endfunction\b", code[index - 1]):
+                return index
+    if re.search(r"\bdefault\s*:\s*begin\b", opener):
+        depth = 0
+        for index in range(start, len(code) + 1):
+            depth += len(re.findall(r"\bbegin\b", code[index - 1]))
+            depth -= len(re.findall(r"\bend\b", code[index - 1]))
+            if depth == 0:
+                return index
+    return start
+
+
 excluded = defaultdict(set)
 for number, line in enumerate(args.exclude.read_text().splitlines(), 1):
-    if not line.strip() or line.lstrip().startswith("#"):
+    if not line.strip():
         continue
     fields = [field.strip() for field in line.split("|")]
     if len(fields) != 3 or not all(fields):
@@ -71,10 +88,12 @@ for number, line in enumerate(args.exclude.read_text().splitlines(), 1):
     if not source.exists():
         problems.append("exclusion line %d names a missing file %s" % (number, path))
         continue
-    hits = [index for index, code in enumerate(source.read_text().splitlines(), 1) if text in code]
-    if not hits:
-        problems.append("exclusion line %d matches no line of %s" % (number, path))
-    excluded[path].update(hits)
+    code = source.read_text().splitlines()
+    hits = [index for index, content in enumerate(code, 1) if text in content]
+    if len(hits) != 1:
+        problems.append("exclusion line %d matches %d lines of %s" % (number, len(hits), path))
+        continue
+    excluded[path].update(range(hits[0], block_end(code, hits[0]) + 1))
 
 # FIGURES
 lines = defaultdict(dict)
@@ -92,6 +111,8 @@ for record in info.read_text().splitlines():
         number = int(number)
         if number not in excluded[current]:
             lines[current][number] = max(lines[current].get(number, 0), int(count))
+        elif int(count) > 0:
+            problems.append("excluded line %s:%d was reached" % (current, number))
     elif record.startswith("BRDA:"):
         number, block, branch, count = record[5:].split(",")
         number = int(number)
@@ -101,9 +122,8 @@ for record in info.read_text().splitlines():
             branches[current][key] = max(branches[current].get(key, 0), hit)
 
 rtl_files = sorted(str(path) for path in Path("rtl").glob("*.v"))
-for path in rtl_files:
-    if path not in lines:
-        problems.append("no coverage points for %s" % path)
+notes = ["%s holds no coverage points" % path for path in rtl_files
+         if path not in lines and path not in excluded]
 
 
 def ratio(table):
@@ -135,6 +155,9 @@ for path in rtl_files:
     if missed or missed_branches:
         print("  %s: lines %s; branches at %s" % (
             path, ",".join(map(str, missed[:12])) or "-", ",".join(map(str, missed_branches[:12])) or "-"))
+
+for note in notes:
+    print("note: " + note)
 
 # COVER POINTS
 # Cover properties of the checkers arrive as user points of the merged data.

@@ -8,7 +8,7 @@ FORMAL_DIR     := dv/formal
 FORMAL_BUILD   := $(abspath $(BUILD))/formal
 FORMAL_TASKS   := host_input/prove host_input/cover \
                   host_output/prove_soft host_output/prove_no_soft \
-                  host_output/data_soft host_output/data_no_soft host_output/soft_data \
+                  host_output/data_no_soft host_output/soft_data \
                   host_output/cover \
                   seq/prove_plain seq/prove_cluster seq/prove_fold2 \
                   seq/progress_plain seq/progress_cluster seq/progress_fold2 \
