@@ -35,6 +35,7 @@ module ajk_seq_unpack #(
     genvar lane;
     genvar m;
     genvar word;
+    genvar row;
 
     // VALID CHECKS
     wire [CHECKS-1:0] checks_used;
@@ -87,54 +88,54 @@ module ajk_seq_unpack #(
 
     // TWO-WORD FOLD
     // One wiring pattern for every m that can fold in two, selected by cfg_lift_m.
-    wire [LANES-1:0] fold2_pattern [0:2*AJK_MAX_LIFT+1];
-    wire [LANES-1:0] fold2_words   [0:1];
+    // Block row 1 takes the same wiring from the syndrome shifted down by one
+    // block row (2N checks), which only reduced LANES can reach.
+    localparam integer FOLD2_ROWS = WORDS / 2;
 
-    assign fold2_pattern[0] = {LANES{1'b0}};
-    assign fold2_pattern[1] = {LANES{1'b0}};
+    wire [LANES-1:0] fold2_words [0:WORDS-1];
 
     generate
-        for (m = 1; m <= AJK_MAX_LIFT; m = m + 1) begin : g_fold2_m
-            for (word = 0; word < 2; word = word + 1) begin : g_word
-                wire [LANES-1:0] pattern;
+        for (row = 0; row < FOLD2_ROWS; row = row + 1) begin : g_fold2_row
+            wire [CHECKS-1:0] row_checks = (row == 0) ? checks_in : (checks_in >> block_size2);
+            wire [LANES-1:0]  row_pattern [0:2*AJK_MAX_LIFT+1];
 
-                if (fold2_reachable(m) != 0) begin : g_reachable
-                    wire m_selected = (cfg_lift_m == m);
+            assign row_pattern[0] = {LANES{1'b0}};
+            assign row_pattern[1] = {LANES{1'b0}};
 
-                    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-                        localparam integer CHECK = (2 * (lane / m) + word) * m + lane % m;
+            for (m = 1; m <= AJK_MAX_LIFT; m = m + 1) begin : g_fold2_m
+                for (word = 0; word < 2; word = word + 1) begin : g_word
+                    wire [LANES-1:0] pattern;
 
-                        if (CHECK < CHECKS) begin : g_wire
-                            assign pattern[lane] = m_selected & checks_in[CHECK];
-                        end else begin : g_none
-                            assign pattern[lane] = 1'b0;
+                    if (fold2_reachable(m) != 0) begin : g_reachable
+                        wire m_selected = (cfg_lift_m == m);
+
+                        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+                            localparam integer CHECK = (2 * (lane / m) + word) * m + lane % m;
+
+                            if (CHECK < CHECKS) begin : g_wire
+                                assign pattern[lane] = m_selected & row_checks[CHECK];
+                            end else begin : g_none
+                                assign pattern[lane] = 1'b0;
+                            end
                         end
+                    end else begin : g_unreachable
+                        assign pattern = {LANES{1'b0}};
                     end
-                end else begin : g_unreachable
-                    assign pattern = {LANES{1'b0}};
-                end
 
-                assign fold2_pattern[2*m+word] = fold2_pattern[2*(m-1)+word] | pattern;
+                    assign row_pattern[2*m+word] = row_pattern[2*(m-1)+word] | pattern;
+                end
             end
+
+            assign fold2_words[2*row]   = row_pattern[2*AJK_MAX_LIFT];
+            assign fold2_words[2*row+1] = row_pattern[2*AJK_MAX_LIFT+1];
         end
     endgenerate
-
-    assign fold2_words[0] = fold2_pattern[2*AJK_MAX_LIFT];
-    assign fold2_words[1] = fold2_pattern[2*AJK_MAX_LIFT+1];
 
     // SELECT
     generate
         for (word = 0; word < WORDS; word = word + 1) begin : g_select
-            wire [LANES-1:0] fold2_word;
-
-            if (word < 2) begin : g_two
-                assign fold2_word = fold2_words[word];
-            end else begin : g_none
-                assign fold2_word = {LANES{1'b0}};
-            end
-
             assign unpack_words[word*LANES+:LANES] = lanes_used &
-                (cfg_fold2 ? fold2_word : fold1_words[word]);
+                (cfg_fold2 ? fold2_words[word] : fold1_words[word]);
         end
     endgenerate
 
