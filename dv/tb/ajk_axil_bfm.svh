@@ -8,24 +8,24 @@ class ajk_axil_bfm;
   int last_write_cycles;  // address valid to response, of the last write
 
   function new(virtual ajk_axil_if vif);
-    this.vif = vif;
+    this.vif   = vif;
     write_lock = new(1);
-    read_lock = new(1);
-    max_delay = 2;
+    read_lock  = new(1);
+    max_delay  = 2;
   endfunction
 
   function void idle();
     vif.awvalid = 0;
-    vif.awaddr = '0;
-    vif.awprot = '0;
-    vif.wvalid = 0;
-    vif.wdata = '0;
-    vif.wstrb = '0;
-    vif.bready = 0;
+    vif.awaddr  = '0;
+    vif.awprot  = '0;
+    vif.wvalid  = 0;
+    vif.wdata   = '0;
+    vif.wstrb   = '0;
+    vif.bready  = 0;
     vif.arvalid = 0;
-    vif.araddr = '0;
-    vif.arprot = '0;
-    vif.rready = 0;
+    vif.araddr  = '0;
+    vif.arprot  = '0;
+    vif.rready  = 0;
   endfunction
 
   local task wait_cycles(int n);

@@ -119,7 +119,8 @@ class ajk_code;
     addr.delete();
     data.delete();
     addr.push_back(AJK_REG_GEOMETRY);
-    data.push_back(32'((lift_l & 'hF) | ((lift_m & 'hF) << 4) | ((block_rows & 'h7) << 8) |
+    data.push_back(
+        32'((lift_l & 'hF) | ((lift_m & 'hF) << 4) | ((block_rows & 'h7) << 8) |
                        ((block_cols & 'hF) << 12)));
     addr.push_back(AJK_REG_DECODE);
     data.push_back(32'((iter_cap & 'hFF) | ((damping & 'hF) << 8) | (int'(layered) << 16)));
@@ -136,13 +137,15 @@ class ajk_code;
     for (int r = 0; r < AJK_MAX_BLOCK_ROWS; r++) begin
       for (int k = 0; k < AJK_MAX_SLOTS; k++) begin
         addr.push_back(AJK_REG_SLOT_BASE + 12'(32 * r + 4 * k));
-        data.push_back(32'((slot_bcol[r][k] & 'h7) | ((slot_x[r][k] & 'hF) << 4) |
+        data.push_back(
+            32'((slot_bcol[r][k] & 'h7) | ((slot_x[r][k] & 'hF) << 4) |
                            ((slot_y[r][k] & 'hF) << 8)));
       end
     end
     for (int t = 0; t < AJK_MAX_TYPES; t++) begin
       addr.push_back(AJK_REG_TYPE_BASE + 12'(8 * t));
-      data.push_back(32'((type_row1[t] & 'h3) | ((type_row2[t] & 'h3) << 2) |
+      data.push_back(
+          32'((type_row1[t] & 'h3) | ((type_row2[t] & 'h3) << 2) |
                          ((type_s1a[t] & 'h7) << 4) | ((type_s1b[t] & 'h7) << 8) |
                          ((type_s2a[t] & 'h7) << 12) | ((type_s2b[t] & 'h7) << 16)));
       addr.push_back(AJK_REG_TYPE_BASE + 12'(8 * t + 4));
@@ -190,7 +193,8 @@ class ajk_code;
     int j = check % lift_m;
     cols.delete();
     for (int k = 0; k < row_weight[r]; k++) begin
-      cols.push_back(slot_bcol[r][k] * lm + ((i + slot_x[r][k]) % lift_l) * lift_m +
+      cols.push_back(
+          slot_bcol[r][k] * lm + ((i + slot_x[r][k]) % lift_l) * lift_m +
                      (j + slot_y[r][k]) % lift_m);
     end
   endfunction
@@ -341,8 +345,9 @@ class ajk_code;
       if (count > AJK_MAX_COL_WEIGHT) return AJK_ERR_COL_WEIGHT;
     end
 
-    if (block_cols * s > AJK_POST_WORDS || block_rows * s > AJK_CHECK_WORDS ||
-        (plain_rows(types) + types) * s * AJK_MAX_SLOTS > AJK_EDGE_DEPTH)
+    if (block_cols * s > AJK_POST_WORDS || block_rows * s > AJK_CHECK_WORDS || (plain_rows(
+            types
+        ) + types) * s * AJK_MAX_SLOTS > AJK_EDGE_DEPTH)
       return AJK_ERR_STORAGE;
 
     if (types > AJK_MAX_TYPES) return AJK_ERR_TYPE_COUNT;
@@ -368,10 +373,10 @@ class ajk_code;
       int r2 = type_row2[t];
       for (int k1 = 0; k1 < row_weight[r1]; k1++) begin
         for (int k2 = 0; k2 < row_weight[r2]; k2++) begin
-          if (slot_bcol[r1][k1] == slot_bcol[r2][k2] &&
-              same_delta(r1, k1, r2, k2, type_delta_x(t), type_delta_y(t)) &&
-              !(k1 == type_s1a[t] && k2 == type_s2a[t]) &&
-              !(k1 == type_s1b[t] && k2 == type_s2b[t]))
+          if (slot_bcol[r1][k1] == slot_bcol[r2][k2] && same_delta(
+                  r1, k1, r2, k2, type_delta_x(t), type_delta_y(t)
+              ) && !(k1 == type_s1a[t] && k2 == type_s2a[t]) &&
+                  !(k1 == type_s1b[t] && k2 == type_s2b[t]))
             return AJK_ERR_TYPE_SHARE;
         end
       end
@@ -399,7 +404,8 @@ class ajk_code;
                 probe = copy();
                 probe.type_count = 0;
                 probe.add_type(r1, r2, a1, b1, a2, b2);
-                if (probe.commit_error(1) == AJK_ERR_NONE) found.push_back('{r1, r2, a1, b1, a2, b2});
+                if (probe.commit_error(1) == AJK_ERR_NONE)
+                  found.push_back('{r1, r2, a1, b1, a2, b2});
               end
             end
           end
@@ -409,8 +415,17 @@ class ajk_code;
   endfunction
 
   function string describe();
-    return $sformatf("%s: lift %0dx%0d, %0dx%0d blocks, %0d types, cap %0d, damping %0d, %s",
-                     name, lift_l, lift_m, block_rows, block_cols, type_count, iter_cap, damping,
-                     layered ? "layered" : "flooding");
+    return $sformatf(
+        "%s: lift %0dx%0d, %0dx%0d blocks, %0d types, cap %0d, damping %0d, %s",
+        name,
+        lift_l,
+        lift_m,
+        block_rows,
+        block_cols,
+        type_count,
+        iter_cap,
+        damping,
+        layered ? "layered" : "flooding"
+    );
   endfunction
 endclass

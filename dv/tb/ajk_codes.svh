@@ -39,10 +39,26 @@ class ajk_codes;
   // same-row and eight cross-row.
   static function ajk_code two_row_base(string name);
     ajk_code c = new(name);
-    int row0[8][3] = '{'{0, 0, 0}, '{0, 10, 4}, '{1, 0, 0}, '{1, 10, 4}, '{2, 0, 0}, '{2, 11, 4},
-                       '{3, 0, 0}, '{3, 11, 4}};
-    int row1[8][3] = '{'{0, 0, 3}, '{0, 9, 4}, '{1, 0, 3}, '{1, 9, 4}, '{2, 1, 0}, '{2, 9, 1},
-                       '{3, 1, 0}, '{3, 9, 1}};
+    int row0[8][3] = '{
+        '{0, 0, 0},
+        '{0, 10, 4},
+        '{1, 0, 0},
+        '{1, 10, 4},
+        '{2, 0, 0},
+        '{2, 11, 4},
+        '{3, 0, 0},
+        '{3, 11, 4}
+    };
+    int row1[8][3] = '{
+        '{0, 0, 3},
+        '{0, 9, 4},
+        '{1, 0, 3},
+        '{1, 9, 4},
+        '{2, 1, 0},
+        '{2, 9, 1},
+        '{3, 1, 0},
+        '{3, 9, 1}
+    };
     c.set_geometry(12, 6, 2, 4);
     for (int k = 0; k < 8; k++) c.add_slot(0, row0[k][0], row0[k][1], row0[k][2]);
     for (int k = 0; k < 8; k++) c.add_slot(1, row1[k][0], row1[k][1], row1[k][2]);
@@ -51,9 +67,20 @@ class ajk_codes;
   endfunction
 
   static function void twelve_types(ref int types[12][6]);
-    types = '{'{0, 0, 0, 2, 1, 3}, '{0, 0, 4, 6, 5, 7}, '{0, 1, 0, 2, 0, 2}, '{0, 1, 0, 2, 1, 3},
-              '{0, 1, 1, 3, 0, 2}, '{0, 1, 1, 3, 1, 3}, '{0, 1, 4, 6, 4, 6}, '{0, 1, 4, 6, 5, 7},
-              '{0, 1, 5, 7, 4, 6}, '{0, 1, 5, 7, 5, 7}, '{1, 1, 0, 2, 1, 3}, '{1, 1, 4, 6, 5, 7}};
+    types = '{
+        '{0, 0, 0, 2, 1, 3},
+        '{0, 0, 4, 6, 5, 7},
+        '{0, 1, 0, 2, 0, 2},
+        '{0, 1, 0, 2, 1, 3},
+        '{0, 1, 1, 3, 0, 2},
+        '{0, 1, 1, 3, 1, 3},
+        '{0, 1, 4, 6, 4, 6},
+        '{0, 1, 4, 6, 5, 7},
+        '{0, 1, 5, 7, 4, 6},
+        '{0, 1, 5, 7, 5, 7},
+        '{1, 1, 0, 2, 1, 3},
+        '{1, 1, 4, 6, 5, 7}
+    };
   endfunction
 
   static function ajk_code twelve_type(int cap = 20);
@@ -61,8 +88,7 @@ class ajk_codes;
     int types[12][6];
     twelve_types(types);
     for (int t = 0; t < 12; t++)
-      c.add_type(types[t][0], types[t][1], types[t][2], types[t][3], types[t][4], types[t][5], 6,
-                 5);
+    c.add_type(types[t][0], types[t][1], types[t][2], types[t][3], types[t][4], types[t][5], 6, 5);
     c.iter_cap = cap;
     return c;
   endfunction
@@ -110,20 +136,33 @@ class ajk_codes;
         '{'{3, 5}, '{4, 3}, '{2, 3}, '{0, 0}, '{0, 1}, '{2, 5}, '{1, 2}, '{0, 3}},
         '{'{2, 1}, '{4, 0}, '{3, 3}, '{3, 3}, '{1, 0}, '{5, 1}, '{3, 5}, '{5, 5}},
         '{'{3, 0}, '{3, 0}, '{5, 4}, '{3, 1}, '{1, 4}, '{1, 2}, '{2, 5}, '{0, 4}},
-        '{'{0, 4}, '{1, 5}, '{0, 2}, '{1, 0}, '{4, 0}, '{4, 0}, '{3, 3}, '{3, 5}}};
-    int types[16][6] = '{'{0, 1, 0, 7, 0, 7}, '{0, 2, 0, 7, 0, 7}, '{0, 2, 1, 5, 1, 5},
-                         '{0, 2, 2, 3, 2, 3}, '{0, 2, 4, 6, 4, 6}, '{0, 3, 1, 7, 1, 7},
-                         '{0, 3, 2, 4, 2, 4}, '{0, 3, 5, 6, 5, 6}, '{1, 2, 0, 7, 0, 7},
-                         '{1, 2, 1, 6, 1, 6}, '{1, 2, 2, 5, 2, 5}, '{1, 2, 3, 4, 3, 4},
-                         '{1, 3, 0, 3, 0, 3}, '{1, 3, 1, 2, 1, 2}, '{2, 3, 0, 5, 0, 5},
-                         '{2, 3, 1, 3, 1, 3}};
+        '{'{0, 4}, '{1, 5}, '{0, 2}, '{1, 0}, '{4, 0}, '{4, 0}, '{3, 3}, '{3, 5}}
+    };
+    int types[16][6] = '{
+        '{0, 1, 0, 7, 0, 7},
+        '{0, 2, 0, 7, 0, 7},
+        '{0, 2, 1, 5, 1, 5},
+        '{0, 2, 2, 3, 2, 3},
+        '{0, 2, 4, 6, 4, 6},
+        '{0, 3, 1, 7, 1, 7},
+        '{0, 3, 2, 4, 2, 4},
+        '{0, 3, 5, 6, 5, 6},
+        '{1, 2, 0, 7, 0, 7},
+        '{1, 2, 1, 6, 1, 6},
+        '{1, 2, 2, 5, 2, 5},
+        '{1, 2, 3, 4, 3, 4},
+        '{1, 3, 0, 3, 0, 3},
+        '{1, 3, 1, 2, 1, 2},
+        '{2, 3, 0, 5, 0, 5},
+        '{2, 3, 1, 3, 1, 3}
+    };
     c.set_geometry(6, 6, 4, 8);
     for (int r = 0; r < 4; r++) begin
       for (int k = 0; k < 8; k++) c.add_slot(r, k, slots[r][k][0], slots[r][k][1]);
     end
     for (int t = 0; t < 16; t++)
-      c.add_type(types[t][0], types[t][1], types[t][2], types[t][3], types[t][4], types[t][5],
-                 4 + t % 8, 3 + t % 5);
+    c.add_type(types[t][0], types[t][1], types[t][2], types[t][3], types[t][4], types[t][5],
+               4 + t % 8, 3 + t % 5);
     c.set_priors(37);
     c.iter_cap = cap;
     return c;
@@ -207,8 +246,8 @@ class ajk_codes;
       for (int r = 0; r < rows; r++) begin
         int d = $urandom_range(7, 4);
         for (int k = 0; k < d; k++)
-          c.add_slot(r, $urandom_range(cols - 1, 0), $urandom_range(l - 1, 0),
-                     $urandom_range(m - 1, 0));
+        c.add_slot(r, $urandom_range(cols - 1, 0), $urandom_range(l - 1, 0), $urandom_range(m - 1, 0
+                   ));
       end
       if (c.commit_error(1) != AJK_ERR_NONE) continue;
       c.candidate_types(found);
@@ -223,8 +262,8 @@ class ajk_codes;
       end
       for (int g = 0; g < 8; g++) c.prior[g] = $urandom_range(80, 8);
       c.iter_cap = $urandom_range(20, 4);
-      c.damping = $urandom_range(8, 0);
-      c.layered = $urandom_range(1, 0);
+      c.damping  = $urandom_range(8, 0);
+      c.layered  = $urandom_range(1, 0);
       return c;
     end
   endfunction
@@ -248,13 +287,13 @@ class ajk_codes;
       for (int r = 0; r < rows; r++) begin
         int d = $urandom_range(8, 1);
         for (int k = 0; k < d; k++)
-          c.add_slot(r, $urandom_range(cols - 1, 0), $urandom_range(l - 1, 0),
-                     $urandom_range(m - 1, 0));
+        c.add_slot(r, $urandom_range(cols - 1, 0), $urandom_range(l - 1, 0), $urandom_range(m - 1, 0
+                   ));
       end
       for (int g = 0; g < 8; g++) c.prior[g] = $urandom_range(80, 8);
       c.iter_cap = $urandom_range(30, 1);
-      c.damping = $urandom_range(15, 0);
-      c.layered = $urandom_range(1, 0);
+      c.damping  = $urandom_range(15, 0);
+      c.layered  = $urandom_range(1, 0);
       if (c.commit_error(1) == AJK_ERR_NONE) return c;
     end
   endfunction

@@ -16,9 +16,9 @@ class ajk_env;
   int sends_in_flight;
   bit [7:0] tag_counter;
 
-  function new(virtual ajk_clk_if clk_if, virtual ajk_axil_if axil_if,
-               virtual ajk_axis_if synd_if, virtual ajk_axis_if res_if,
-               virtual ajk_axis_if soft_if, bit cluster_built, bit soft_built);
+  function new(virtual ajk_clk_if clk_if, virtual ajk_axil_if axil_if, virtual ajk_axis_if synd_if,
+               virtual ajk_axis_if res_if, virtual ajk_axis_if soft_if, bit cluster_built,
+               bit soft_built);
     this.clk_if = clk_if;
     this.cluster_built = cluster_built;
     this.soft_built = soft_built;
@@ -71,7 +71,7 @@ class ajk_env;
     clk_if.rst_n = 0;
     sb.flush();
     enabled = 0;
-    active = null;
+    active  = null;
     repeat (low_cycles) @(negedge clk_if.clk);
     clk_if.rst_n = 1;
     repeat (2) @(posedge clk_if.clk);
@@ -87,7 +87,8 @@ class ajk_env;
   endfunction
 
   // REGISTERS
-  task write_reg(bit [11:0] addr, bit [31:0] data, output bit [1:0] resp, input bit [3:0] strb = 4'hF);
+  task write_reg(bit [11:0] addr, bit [31:0] data, output bit [1:0] resp,
+                 input bit [3:0] strb = 4'hF);
     axil.write(addr, data, resp, strb);
   endtask
 
@@ -99,8 +100,8 @@ class ajk_env;
     bit [1:0] resp;
     axil.write(addr, data, resp);
     if (resp != want)
-      fail($sformatf("write 0x%08x to 0x%03x %s: response %0d, expected %0d", data, addr, what,
-                     resp, want));
+      fail($sformatf(
+           "write 0x%08x to 0x%03x %s: response %0d, expected %0d", data, addr, what, resp, want));
   endtask
 
   task read_status(output bit [31:0] status);
@@ -136,8 +137,9 @@ class ajk_env;
     want = model.load(code);
     own  = code.commit_error(cluster_built);
     if (own != want)
-      fail($sformatf("%s: the model reports commit code %0d, the commit rules give %0d",
-                     code.name, want, own));
+      fail($sformatf(
+           "%s: the model reports commit code %0d, the commit rules give %0d", code.name, want, own
+           ));
     axil.write(AJK_REG_CTRL, 32'h1, resp);
     if (axil.last_write_cycles > AJK_TB_COMMIT_CYCLES)
       fail($sformatf("%s: commit took %0d cycles", code.name, axil.last_write_cycles));
@@ -145,11 +147,11 @@ class ajk_env;
       fail($sformatf("%s: commit answered %0d, expected code %0d", code.name, resp, want));
     read_status(status);
     err = int'(status[AJK_STAT_ERR_LSB+:4]);
-    if (err != want)
-      fail($sformatf("%s: STATUS.ERROR %0d, expected %0d", code.name, err, want));
+    if (err != want) fail($sformatf("%s: STATUS.ERROR %0d, expected %0d", code.name, err, want));
     if (status[AJK_STAT_ENABLED] != (want == 0))
-      fail($sformatf("%s: STATUS.ENABLED %0d after commit code %0d", code.name,
-                     status[AJK_STAT_ENABLED], want));
+      fail($sformatf(
+           "%s: STATUS.ENABLED %0d after commit code %0d", code.name, status[AJK_STAT_ENABLED], want
+           ));
     if (expect_commit && want != 0)
       fail($sformatf("%s: the code was meant to commit, code %0d", code.name, want));
     enabled = (resp == 0);
@@ -203,8 +205,8 @@ class ajk_env;
       @(posedge clk_if.clk);
       n++;
       if (n > max_cycles) begin
-        fail($sformatf("%0d jobs still without a result after %0d cycles", sb.pending(),
-                       max_cycles));
+        fail($sformatf("%0d jobs still without a result after %0d cycles", sb.pending(), max_cycles
+             ));
         return;
       end
     end

@@ -70,8 +70,13 @@ class ajk_job;
   endfunction
 
   function string describe();
-    return $sformatf("job %0d tag 0x%02x (%s%s)", id, tag, code.name,
-                     (packet_error == AJK_JOB_SHORT) ? ", short packet" :
-                     (packet_error == AJK_JOB_LONG) ? ", long packet" : "");
+    return $sformatf(
+        "job %0d tag 0x%02x (%s%s)",
+        id,
+        tag,
+        code.name,
+        (packet_error == AJK_JOB_SHORT) ? ", short packet" :
+                     (packet_error == AJK_JOB_LONG) ? ", long packet" : ""
+    );
   endfunction
 endclass

@@ -1,6 +1,7 @@
-// The fixed-point reference model behind its DPI calls. The model holds one configuration at a
-// time, so it is reloaded whenever a job of another code is checked.
+// The fixed-point reference model behind its DPI calls.
 
+// The model holds one configuration at a time, so it is reloaded whenever a job of another code
+// is checked.
 class ajk_ref_model;
   int lanes;
   bit cluster_built;
@@ -63,7 +64,8 @@ class ajk_ref_model;
 
   // Expected beats of a job. abort_at < 0 decodes to the end, abort_at = t ends at the check of
   // estimate t. Returns 0 on success.
-  function int expect_job(ajk_job job, int abort_at, ref bit [63:0] res[$], ref bit [63:0] soft_rec[$]);
+  function int expect_job(ajk_job job, int abort_at, ref bit [63:0] res[$],
+                          ref bit [63:0] soft_rec[$]);
     int status;
     res.delete();
     soft_rec.delete();

@@ -45,7 +45,7 @@ class ajk_scoreboard;
   function void packet_done(bit is_soft, bit [63:0] beats[$], bit [7:0] users[$],
                             longint unsigned cycle);
     ajk_job job;
-    string stream = is_soft ? "soft" : "result";
+    string  stream = is_soft ? "soft" : "result";
     if (is_soft && !soft_built) begin
       fail("soft packet on a build without the soft output");
       return;
@@ -63,7 +63,7 @@ class ajk_scoreboard;
     end
     if (is_soft) begin
       job.soft_beats = beats;
-      job.got_soft = 1;
+      job.got_soft   = 1;
     end else begin
       job.res_beats = beats;
       job.got_result = 1;
@@ -77,15 +77,16 @@ class ajk_scoreboard;
                                     bit [63:0] want[$]);
     int shown = 0;
     if (got.size() != want.size()) begin
-      fail($sformatf("%s: %s has %0d beats, model %0d", job.describe(), stream, got.size(),
-                     want.size()));
+      fail($sformatf(
+           "%s: %s has %0d beats, model %0d", job.describe(), stream, got.size(), want.size()));
       return;
     end
     foreach (got[k]) begin
       if (got[k] !== want[k]) begin
         if (shown == 0)
-          fail($sformatf("%s: %s beat %0d is %016x, model %016x", job.describe(), stream, k,
-                         got[k], want[k]));
+          fail($sformatf(
+               "%s: %s beat %0d is %016x, model %016x", job.describe(), stream, k, got[k], want[k]
+               ));
         shown++;
       end
     end
@@ -106,8 +107,10 @@ class ajk_scoreboard;
     job.checked = 1;
     finished.push_back(job);
     if (job.res_beats.size() != 1 + code.corr_beats()) begin
-      fail($sformatf("%s: result has %0d beats, expected %0d", who, job.res_beats.size(),
-                     1 + code.corr_beats()));
+      fail(
+          $sformatf(
+          "%s: result has %0d beats, expected %0d", who, job.res_beats.size(), 1 + code.corr_beats()
+          ));
       return;
     end
     status = job.res_beats[0];
@@ -135,13 +138,19 @@ class ajk_scoreboard;
         fail($sformatf("%s: packet error result is not empty, %016x", who, status));
     end else begin
       if (job.status_converged() != (residual == 0))
-        fail($sformatf("%s: CONVERGED %0d with RESIDUAL %0d", who, job.status_converged(),
-                       residual));
+        fail($sformatf("%s: CONVERGED %0d with RESIDUAL %0d", who, job.status_converged(), residual
+             ));
       if (iterations > code.iter_cap)
         fail($sformatf("%s: %0d iterations over the cap %0d", who, iterations, code.iter_cap));
       if (code.weight_rows(code.syndrome_of(x) ^ job.syndrome) != residual)
-        fail($sformatf("%s: RESIDUAL %0d, but the correction leaves %0d checks unsatisfied", who,
-                       residual, code.weight_rows(code.syndrome_of(x) ^ job.syndrome)));
+        fail($sformatf(
+             "%s: RESIDUAL %0d, but the correction leaves %0d checks unsatisfied",
+             who,
+             residual,
+             code.weight_rows(
+                 code.syndrome_of(x) ^ job.syndrome
+             )
+             ));
       if (job.status_aborted() && !job.abort_ok)
         fail($sformatf("%s: ABORTED without an abort that could be taken", who));
       if (job.expect_aborted && !job.status_aborted())
@@ -152,8 +161,12 @@ class ajk_scoreboard;
 
     if (soft_built) begin
       if (job.soft_beats.size() != code.soft_beats())
-        fail($sformatf("%s: soft record has %0d beats, expected %0d", who, job.soft_beats.size(),
-                       code.soft_beats()));
+        fail($sformatf(
+             "%s: soft record has %0d beats, expected %0d",
+             who,
+             job.soft_beats.size(),
+             code.soft_beats()
+             ));
       else begin
         for (int c = 0; c < 4 * code.soft_beats(); c++) begin
           bit [15:0] field = job.soft_beats[c/4][16*(c%4)+:16];
@@ -162,8 +175,8 @@ class ajk_scoreboard;
             break;
           end
           if (c < code.columns() && field[11] != x[c]) begin
-            fail($sformatf("%s: soft posterior sign of column %0d disagrees with the correction",
-                           who, c));
+            fail($sformatf(
+                 "%s: soft posterior sign of column %0d disagrees with the correction", who, c));
             break;
           end
         end

@@ -19,9 +19,9 @@ class ajk_synd_driver;
 
   function void idle();
     vif.tvalid = 0;
-    vif.tdata = '0;
-    vif.tuser = '0;
-    vif.tlast = 0;
+    vif.tdata  = '0;
+    vif.tuser  = '0;
+    vif.tlast  = 0;
   endfunction
 
   // Sends one packet. Returns 1 when its last beat was taken, 0 when a reset lost it. With
@@ -37,7 +37,9 @@ class ajk_synd_driver;
     job.stall_cycles = 0;
     while (n < job.data.size()) begin
       if (!no_gaps) begin
-        while ($urandom_range(99, 0) < gap_pct) begin
+        while ($urandom_range(
+            99, 0
+        ) < gap_pct) begin
           @(posedge vif.clk);
           if (!vif.rst_n) break;
         end
@@ -102,7 +104,7 @@ class ajk_stream_monitor;
 
   task run();
     bit [63:0] beats[$];
-    bit [7:0] users[$];
+    bit [ 7:0] users[$];
     vif.tready <= 0;
     forever begin
       @(posedge vif.clk);

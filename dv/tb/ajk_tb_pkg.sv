@@ -1,8 +1,8 @@
 // Classes of the top-level testbench.
 
 package ajk_tb_pkg;
-`include "ajk_defs.vh"
-`include "ajk_dpi.svh"
+  `include "ajk_defs.vh"
+  `include "ajk_dpi.svh"
 
   localparam integer AJK_TB_LANES = 121;
   localparam integer AJK_TB_COMMIT_CYCLES = 2_010;  // commit limit and the write handshake
@@ -11,19 +11,19 @@ package ajk_tb_pkg;
   localparam integer AJK_TB_ABORT_REACH = 200;  // abort write to the aborted result, outputs ready
   localparam bit [1:0] AJK_RESP_LOST = 2'd3;  // access cut short by reset
 
-`include "ajk_code.svh"
-`include "ajk_codes.svh"
-`include "ajk_job.svh"
-`include "ajk_model.svh"
-`include "ajk_axil_bfm.svh"
-`include "ajk_scoreboard.svh"
-`include "ajk_stream_bfm.svh"
-`include "ajk_env.svh"
-`include "ajk_test_base.svh"
-`include "ajk_tests_regs.svh"
-`include "ajk_tests_decode.svh"
-`include "ajk_tests_control.svh"
-`include "ajk_tests_accuracy.svh"
+  `include "ajk_code.svh"
+  `include "ajk_codes.svh"
+  `include "ajk_job.svh"
+  `include "ajk_model.svh"
+  `include "ajk_axil_bfm.svh"
+  `include "ajk_scoreboard.svh"
+  `include "ajk_stream_bfm.svh"
+  `include "ajk_env.svh"
+  `include "ajk_test_base.svh"
+  `include "ajk_tests_regs.svh"
+  `include "ajk_tests_decode.svh"
+  `include "ajk_tests_control.svh"
+  `include "ajk_tests_accuracy.svh"
 
   function automatic ajk_test ajk_make_test(string name, ajk_env env);
     ajk_code code;

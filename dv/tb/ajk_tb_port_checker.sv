@@ -52,12 +52,18 @@ module ajk_tb_port_checker #(
   // AXI4-LITE
   a_bvalid_held :
   assert property (@(posedge clk) disable iff (!out_of_reset)
-                   bvalid && !bready |=> bvalid && $stable(bresp))
+                   bvalid && !bready |=> bvalid && $stable(
+      bresp
+  ))
   else $error("bvalid dropped or bresp changed before bready");
 
   a_rvalid_held :
   assert property (@(posedge clk) disable iff (!out_of_reset)
-                   rvalid && !rready |=> rvalid && $stable(rdata) && $stable(rresp))
+                   rvalid && !rready |=> rvalid && $stable(
+      rdata
+  ) && $stable(
+      rresp
+  ))
   else $error("rvalid dropped or read data changed before rready");
 
   a_bresp_code :
@@ -117,13 +123,25 @@ module ajk_tb_port_checker #(
   a_res_held :
   assert property (@(posedge clk) disable iff (!out_of_reset)
                    res_tvalid && !res_tready |=>
-                   res_tvalid && $stable(res_tdata) && $stable(res_tuser) && $stable(res_tlast))
+                   res_tvalid && $stable(
+      res_tdata
+  ) && $stable(
+      res_tuser
+  ) && $stable(
+      res_tlast
+  ))
   else $error("result beat changed or dropped before tready");
 
   a_soft_held :
   assert property (@(posedge clk) disable iff (!out_of_reset)
                    soft_tvalid && !soft_tready |=>
-                   soft_tvalid && $stable(soft_tdata) && $stable(soft_tuser) && $stable(soft_tlast))
+                   soft_tvalid && $stable(
+      soft_tdata
+  ) && $stable(
+      soft_tuser
+  ) && $stable(
+      soft_tlast
+  ))
   else $error("soft beat changed or dropped before tready");
 
   a_no_soft_stream :
@@ -131,8 +149,8 @@ module ajk_tb_port_checker #(
   else $error("soft stream valid on a build without the soft output");
 
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!out_of_reset)
-                   !$isunknown({awready, wready, bvalid, arready, rvalid, synd_tready,
-                                res_tvalid, soft_tvalid}))
+  assert property (@(posedge clk) disable iff (!out_of_reset) !$isunknown(
+      {awready, wready, bvalid, arready, rvalid, synd_tready, res_tvalid, soft_tvalid}
+  ))
   else $error("a handshake output is unknown");
 endmodule

@@ -33,8 +33,7 @@ class ajk_test;
 
   // Draws random errors until the model needs at least min_iter iterations, and optionally
   // does not converge.
-  function ajk_job job_with_iterations(ajk_code code, int min_iter, int ppm,
-                                       bit unconverged = 0);
+  function ajk_job job_with_iterations(ajk_code code, int min_iter, int ppm, bit unconverged = 0);
     ajk_job job;
     for (int n = 0; n < 400; n++) begin
       bit [63:0] status;
@@ -44,8 +43,8 @@ class ajk_test;
           (!unconverged || !status[AJK_RES_CONVERGED]))
         return job;
     end
-    fail($sformatf("%s: no error pattern at %0d ppm needs %0d iterations", code.name, ppm,
-                   min_iter));
+    fail($sformatf("%s: no error pattern at %0d ppm needs %0d iterations", code.name, ppm, min_iter
+         ));
     return job;
   endfunction
 

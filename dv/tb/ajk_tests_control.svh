@@ -1,7 +1,7 @@
 // Abort, enable, reconfiguration and reset under traffic.
 
 class ajk_test_abort extends ajk_test;
-  string mode;
+  string   mode;
   ajk_code code;
 
   function new(string name, ajk_env env, string mode);
@@ -31,8 +31,11 @@ class ajk_test_abort extends ajk_test;
   // follow the abort within a few iterations. The bound is a test limit, not a target.
   function void check_reach(ajk_job job);
     if (job.status_aborted() && job.result_cycle > abort_done_cycle + AJK_TB_ABORT_REACH)
-      fail($sformatf("%s: aborted result %0d cycles after the abort write", job.describe(),
-                     job.result_cycle - abort_done_cycle));
+      fail($sformatf(
+           "%s: aborted result %0d cycles after the abort write",
+           job.describe(),
+           job.result_cycle - abort_done_cycle
+           ));
   endfunction
 
   virtual task body();
@@ -173,9 +176,9 @@ class ajk_test_abort extends ajk_test;
         code = ajk_codes::gross(6);
         env.program_ok(code);
         for (int n = 0; n < 3; n++) begin
-          job  = env.random_job(code, 5_000);
+          job = env.random_job(code, 5_000);
           next = job_with_iterations(code, 6, 40_000, 1);
-          env.res_mon.hold  = 1;
+          env.res_mon.hold = 1;
           env.soft_mon.hold = 1;
           env.send(job);
           env.send(next);
@@ -266,14 +269,15 @@ class ajk_test_reconfig_soft_waiting extends ajk_test;
       env.program_ok(round == 0 ? first : second);
       job = env.random_job(round == 0 ? first : second, 20_000);
       env.soft_mon.hold = env.soft_built;
-      env.res_mon.hold  = !env.soft_built;
+      env.res_mon.hold = !env.soft_built;
       env.send(job);
       wait_idle();
       env.wait_cycles(100);
       if (job.got_result && job.got_soft) fail("the held record was taken before reconfiguration");
       env.program_ok(round == 0 ? second : first);
       list.delete();
-      for (int n = 0; n < 3; n++) list.push_back(env.random_job(round == 0 ? second : first, 20_000));
+      for (int n = 0; n < 3; n++)
+      list.push_back(env.random_job(round == 0 ? second : first, 20_000));
       fork
         env.send_all(list);
       join_none
@@ -321,16 +325,16 @@ class ajk_test_reset_traffic extends ajk_test;
   endtask
 
   local function ajk_code pick_code(int round);
-    ajk_code pool[$];
+    ajk_code pool [$];
     ajk_code code;
     pool.push_back(ajk_codes::gross(20));
     pool.push_back(ajk_codes::lift_one(10));
     if (env.cluster_built) pool.push_back(ajk_codes::cluster_one(20));
-    if (!with_aborts) return pool[round % pool.size()];
+    if (!with_aborts) return pool[round%pool.size()];
     pool.push_back(ajk_codes::lift_max(12));
     if (env.cluster_built) pool.push_back(ajk_codes::cross_row(12));
     pool.push_back(ajk_codes::random_plain($sformatf("random_%0d", round)));
-    code = pool[$urandom_range(pool.size() - 1, 0)].copy();
+    code = pool[$urandom_range(pool.size()-1, 0)].copy();
     code.iter_cap = $urandom_range(24, 2);
     code.damping = $urandom_range(6, 0);
     code.layered = $urandom_range(1, 0);
@@ -342,9 +346,17 @@ class ajk_test_reset_traffic extends ajk_test;
     int kind = AJK_JOB_OK;
     if (with_aborts && $urandom_range(9, 0) == 0) kind = AJK_JOB_LONG;
     if (with_aborts && $urandom_range(9, 0) == 0 && code.synd_beats() > 1) kind = AJK_JOB_SHORT;
-    job = env.make_job(code, env.random_error(code, $urandom_range(40_000, 2_000)), kind,
-                       (kind == AJK_JOB_SHORT) ? $urandom_range(code.synd_beats() - 1, 1) :
-                       $urandom_range(2, 1));
+    job = env.make_job(
+        code,
+        env.random_error(
+            code, $urandom_range(40_000, 2_000)
+        ),
+        kind,
+        (kind == AJK_JOB_SHORT) ? $urandom_range(
+            code.synd_beats() - 1, 1
+        ) : $urandom_range(
+            2, 1)
+    );
     job.abort_ok = with_aborts;
     return job;
   endfunction
@@ -370,7 +382,7 @@ class ajk_test_reset_traffic extends ajk_test;
               while (!stop) begin
                 env.wait_cycles($urandom_range(300, 20));
                 if (env.sb.res_queue.size() > 0)
-                  env.abort(env.sb.res_queue[$urandom_range(env.sb.res_queue.size() - 1, 0)].tag);
+                  env.abort(env.sb.res_queue[$urandom_range(env.sb.res_queue.size()-1, 0)].tag);
               end
             end
           join_none

@@ -38,10 +38,21 @@ class ajk_test_random_cluster_codes extends ajk_test;
       ajk_code code = ajk_codes::random_cluster($sformatf("random_cluster_%0d", n));
       $display("[%0d] %s", env.cycle(), code.describe());
       for (int t = 0; t < code.type_count; t++)
-        $display("  type %0d: rows %0d %0d, slots %0d %0d / %0d %0d, weights %0d %0d%s", t,
-                 code.type_row1[t], code.type_row2[t], code.type_s1a[t], code.type_s1b[t],
-                 code.type_s2a[t], code.type_s2b[t], code.type_w_rem[t], code.type_w_pair[t],
-                 code.type_self_mirror(t) ? ", self-mirror" : "");
+      $display(
+          "  type %0d: rows %0d %0d, slots %0d %0d / %0d %0d, weights %0d %0d%s",
+          t,
+          code.type_row1[t],
+          code.type_row2[t],
+          code.type_s1a[t],
+          code.type_s1b[t],
+          code.type_s2a[t],
+          code.type_s2b[t],
+          code.type_w_rem[t],
+          code.type_w_pair[t],
+          code.type_self_mirror(
+              t
+          ) ? ", self-mirror" : ""
+      );
       decode_random(code, 6, 2_000, 30_000);
     end
   endtask
@@ -67,9 +78,12 @@ class ajk_test_zero_syndrome extends ajk_test;
       env.run_jobs(jobs);
       foreach (jobs[k]) begin
         if (!jobs[k].status_converged() || jobs[k].status_iterations() != 0)
-          fail($sformatf("%s: zero syndrome took %0d iterations, converged %0d",
-                         jobs[k].describe(), jobs[k].status_iterations(),
-                         jobs[k].status_converged()));
+          fail($sformatf(
+               "%s: zero syndrome took %0d iterations, converged %0d",
+               jobs[k].describe(),
+               jobs[k].status_iterations(),
+               jobs[k].status_converged()
+               ));
       end
     end
 
@@ -81,8 +95,9 @@ class ajk_test_zero_syndrome extends ajk_test;
     env.run_jobs(jobs);
     foreach (jobs[k]) begin
       if (jobs[k].status_iterations() != 0)
-        fail($sformatf("%s: %0d iterations with ITER_CAP 0", jobs[k].describe(),
-                       jobs[k].status_iterations()));
+        fail($sformatf(
+             "%s: %0d iterations with ITER_CAP 0", jobs[k].describe(), jobs[k].status_iterations()
+             ));
     end
   endtask
 endclass
@@ -106,9 +121,12 @@ class ajk_test_rank_deficient extends ajk_test;
     foreach (jobs[k]) begin
       if (jobs[k].status_converged() || jobs[k].status_residual() == 0 ||
           jobs[k].status_iterations() != code.iter_cap)
-        fail($sformatf("%s: syndrome outside the image gave converged %0d, residual %0d",
-                       jobs[k].describe(), jobs[k].status_converged(),
-                       jobs[k].status_residual()));
+        fail($sformatf(
+             "%s: syndrome outside the image gave converged %0d, residual %0d",
+             jobs[k].describe(),
+             jobs[k].status_converged(),
+             jobs[k].status_residual()
+             ));
     end
   endtask
 endclass
@@ -188,9 +206,11 @@ class ajk_test_output_backpressure extends ajk_test;
 
       // One job each in the output buffers, the core and the input buffer; the fourth waits.
       if (jobs[2].last_beat_cycle == 0 || jobs[3].first_beat_cycle != 0)
-        fail($sformatf("with the outputs held, %0d of 4 jobs were accepted",
-                       int'(jobs[0].last_beat_cycle != 0) + int'(jobs[1].last_beat_cycle != 0) +
-                       int'(jobs[2].last_beat_cycle != 0) + int'(jobs[3].first_beat_cycle != 0)));
+        fail($sformatf(
+             "with the outputs held, %0d of 4 jobs were accepted",
+             int'(jobs[0].last_beat_cycle != 0) + int'(jobs[1].last_beat_cycle != 0) +
+                       int'(jobs[2].last_beat_cycle != 0) + int'(jobs[3].first_beat_cycle != 0)
+             ));
       expect_status_bits(0, 1, "with the outputs held");
       env.res_mon.hold  = 0;
       env.soft_mon.hold = 0;
@@ -206,7 +226,7 @@ class ajk_test_packet_errors extends ajk_test;
 
   virtual task body();
     ajk_code codes[2];
-    ajk_job jobs[$];
+    ajk_job  jobs [$];
     codes[0] = ajk_codes::gross();
     codes[1] = ajk_codes::lift_max();
     foreach (codes[i]) begin
@@ -215,8 +235,11 @@ class ajk_test_packet_errors extends ajk_test;
       jobs.delete();
       for (int n = 0; n < 10; n++) begin
         int kind = $urandom_range(2, 0);
-        int extra = (kind == AJK_JOB_SHORT) ? $urandom_range(code.synd_beats() - 1, 1) :
-            $urandom_range(3, 1);
+        int extra = (kind == AJK_JOB_SHORT) ? $urandom_range(
+            code.synd_beats() - 1, 1
+        ) : $urandom_range(
+            3, 1
+        );
         jobs.push_back(env.make_job(code, env.random_error(code, 20_000), kind, extra));
       end
       env.run_jobs(jobs);
@@ -235,13 +258,15 @@ class ajk_test_latency extends ajk_test;
     env.program_ok(code);
     job = job_with_iterations(code, code.iter_cap, 40_000);
     measure_latency(job, cycles);
-    $display("LATENCY %s: %0d cycles from the last syndrome beat to the last result beat, %0d iterations",
-             code.name, cycles, job.status_iterations());
+    $display(
+        "LATENCY %s: %0d cycles from the last syndrome beat to the last result beat, %0d iterations",
+        code.name, cycles, job.status_iterations());
     if (job.status_iterations() != code.iter_cap)
       fail($sformatf("%s: latency job ran %0d iterations", code.name, job.status_iterations()));
     if (cycles > AJK_TB_LATENCY_TARGET)
-      fail($sformatf("%s: latency %0d cycles over the target of %0d", code.name, cycles,
-                     AJK_TB_LATENCY_TARGET));
+      fail($sformatf(
+           "%s: latency %0d cycles over the target of %0d", code.name, cycles, AJK_TB_LATENCY_TARGET
+           ));
   endtask
 
   virtual task body();
@@ -260,7 +285,8 @@ class ajk_test_throughput extends ajk_test;
     longint unsigned start;
     int stalls = 0;
     env.program_ok(code);
-    for (int n = 0; n < count; n++) jobs.push_back(job_with_iterations(code, code.iter_cap, 40_000));
+    for (int n = 0; n < count; n++)
+      jobs.push_back(job_with_iterations(code, code.iter_cap, 40_000));
     env.wait_drained();
     env.set_backpressure(100);
     env.synd.gap_pct = 0;
@@ -275,8 +301,12 @@ class ajk_test_throughput extends ajk_test;
     $display("THROUGHPUT %s: %0d jobs, one every %0d cycles, %0d input stall cycles", code.name,
              count, AJK_TB_JOB_INTERVAL, stalls);
     if (stalls != 0)
-      fail($sformatf("%s: the input stalled %0d cycles at one job every %0d cycles", code.name,
-                     stalls, AJK_TB_JOB_INTERVAL));
+      fail($sformatf(
+           "%s: the input stalled %0d cycles at one job every %0d cycles",
+           code.name,
+           stalls,
+           AJK_TB_JOB_INTERVAL
+           ));
 
     // The same jobs back to back give the interval that the block sustains.
     foreach (jobs[n]) jobs[n] = env.syndrome_job(code, jobs[n].syndrome);

@@ -23,8 +23,15 @@ class ajk_test_reg_access extends ajk_test;
       want[AJK_STAT_BUSY] = 0;
     end
     if (data != want || resp != want_resp)
-      fail($sformatf("read 0x%03x %s: 0x%08x resp %0d, model 0x%08x resp %0d", addr, when, data,
-                     resp, want, want_resp));
+      fail($sformatf(
+           "read 0x%03x %s: 0x%08x resp %0d, model 0x%08x resp %0d",
+           addr,
+           when,
+           data,
+           resp,
+           want,
+           want_resp
+           ));
   endtask
 
   task compare_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, bit idle, string when);
@@ -32,15 +39,22 @@ class ajk_test_reg_access extends ajk_test;
     bit [1:0] want = env.model.write(addr, data, strb, idle);
     env.write_reg(addr, data, resp, strb);
     if (resp != want)
-      fail($sformatf("write 0x%08x strb %x to 0x%03x %s: resp %0d, model %0d", data, strb, addr,
-                     when, resp, want));
+      fail($sformatf(
+           "write 0x%08x strb %x to 0x%03x %s: resp %0d, model %0d",
+           data,
+           strb,
+           addr,
+           when,
+           resp,
+           want
+           ));
     compare_read(addr, idle, when);
   endtask
 
   virtual task body();
     bit [11:0] list[$];
     bit [31:0] data;
-    bit [ 1:0] resp;
+    bit [1:0] resp;
     bit [31:0] id;
     ajk_code code = ajk_codes::gross(255);
     ajk_job job;
@@ -50,7 +64,8 @@ class ajk_test_reg_access extends ajk_test;
     env.model.reset();
     id = {AJK_ID_MAGIC, 6'h0, 1'(env.soft_built), 1'(env.cluster_built), 8'(AJK_TB_LANES)};
     env.read_reg(AJK_REG_ID, data, resp);
-    if (data != id || resp != 0) fail($sformatf("ID 0x%08x resp %0d, expected 0x%08x", data, resp, id));
+    if (data != id || resp != 0)
+      fail($sformatf("ID 0x%08x resp %0d, expected 0x%08x", data, resp, id));
     addresses(list);
     foreach (list[n]) compare_read(list[n], 1, "after reset");
 
@@ -61,7 +76,7 @@ class ajk_test_reg_access extends ajk_test;
     end
     for (int n = 0; n < 40; n++) begin
       bit [3:0] strb = 4'($urandom_range(14, 0));
-      compare_write(list[$urandom_range(list.size() - 1, 0)], $urandom, strb, 1,
+      compare_write(list[$urandom_range(list.size()-1, 0)], $urandom, strb, 1,
                     "with a partial strobe");
     end
     compare_write(AJK_REG_CTRL, 32'h0000_A502, 4'hF, 1, "abort with no job");
@@ -115,7 +130,7 @@ class ajk_test_reg_access extends ajk_test;
       bit [31:0] old_value = $urandom & 32'h0000_03FF;
       bit [31:0] new_value = $urandom & 32'h0000_03FF;
       bit [11:0] addr = AJK_REG_PRIOR_BASE + 12'(4 * $urandom_range(7, 0));
-      bit [1:0] wresp;
+      bit [ 1:0] wresp;
       env.expect_write(addr, old_value, 0, "before a race");
       fork
         env.write_reg(addr, new_value, wresp);
@@ -125,8 +140,13 @@ class ajk_test_reg_access extends ajk_test;
         end
       join
       if (data != old_value && data != new_value)
-        fail($sformatf("read racing a write of 0x%03x gave 0x%08x, neither 0x%08x nor 0x%08x",
-                       addr, data, old_value, new_value));
+        fail($sformatf(
+             "read racing a write of 0x%03x gave 0x%08x, neither 0x%08x nor 0x%08x",
+             addr,
+             data,
+             old_value,
+             new_value
+             ));
     end
 
     // STATUS DURING A COMMIT
@@ -166,7 +186,8 @@ class ajk_test_reg_access extends ajk_test;
       bit [11:0] addr = AJK_REG_SLOT_BASE + 12'(4 * $urandom_range(31, 0));
       env.expect_write(addr, value, 0, "back to back");
       env.read_reg(addr, data, resp);
-      if (data != value) fail($sformatf("read 0x%03x right after a write: 0x%08x, wrote 0x%08x", addr, data, value));
+      if (data != value)
+        fail($sformatf("read 0x%03x right after a write: 0x%08x, wrote 0x%08x", addr, data, value));
     end
   endtask
 endclass
@@ -181,8 +202,8 @@ class ajk_test_commit_rules extends ajk_test;
     int rules = code.commit_error(env.cluster_built);
     if (!env.cluster_built && code.type_count > 0) want = rules;
     if (rules != want)
-      fail($sformatf("%s: the commit rules give %0d where the test expects %0d", code.name, rules,
-                     want));
+      fail($sformatf(
+           "%s: the commit rules give %0d where the test expects %0d", code.name, rules, want));
     env.configure(code, got, 0);
     if (got != want) fail($sformatf("%s: commit code %0d, expected %0d", code.name, got, want));
     if (got == 0) env.set_enable(0);
