@@ -127,8 +127,9 @@ offset       name            type  contents
 
 - ``ENABLED`` mirrors ``CTRL.ENABLE``.
 - ``IDLE`` is 1 when no syndrome packet is partly received, the input buffer is
-  empty and the core holds no job. Results waiting in the output buffers do
-  not count.
+  empty, the core holds no job and no finished job is being packed (at most
+  8 cycles after its end). Results waiting in the output buffers do not
+  count.
 - ``BUSY`` is 1 while the core holds a job.
 - ``COMMITTING`` is 1 while a configuration is being validated.
 - ``ERROR`` holds the code of the last failed commit, and is cleared by a

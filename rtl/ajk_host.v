@@ -92,6 +92,7 @@ module ajk_host #(
     output wire [143:0]        host_job_syndrome,
     input  wire                seq_job_take,
     input  wire                seq_busy,
+    input  wire                out_idle,
     output wire                host_abort_valid,
     output wire [7:0]          host_abort_tag,
 
@@ -136,19 +137,13 @@ module ajk_host #(
     // INPUT STATE
     wire        input_receiving;
     wire        input_full;
-    reg         take_q;
 
     wire        unused_prot = ^{s_axil_awprot, s_axil_arprot};
 
     // IDLE
-    // A taken job counts as busy for one more cycle, in case the sequencer
-    // raises seq_busy the cycle after seq_job_take.
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) take_q <= 1'b0;
-        else take_q <= seq_job_take;
-    end
-
-    wire host_idle = !input_receiving && !input_full && !seq_busy && !take_q;
+    // The output unit still reads the configuration while it packs the last
+    // result, so a commit waits for it as well.
+    wire host_idle = !input_receiving && !input_full && !seq_busy && out_idle;
 
     // REGISTER FILE
     ajk_host_regs #(

@@ -288,6 +288,7 @@ module ajk_top #(
         .host_job_syndrome      (host_job_syndrome),
         .seq_job_take           (seq_job_take),
         .seq_busy               (seq_busy),
+        .out_idle               (out_idle),
         .host_abort_valid       (host_abort_valid),
         .host_abort_tag         (host_abort_tag),
         .out_res_valid          (out_res_valid),
