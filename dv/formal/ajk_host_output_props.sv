@@ -69,8 +69,9 @@ module ajk_host_output_props #(
   reg                  res_held_q;
   reg  [  COUNT_W-1:0] res_beats_q;
   reg  [  COUNT_W-1:0] res_left_q;  // beats still to send
+  reg  [  COUNT_W-1:0] res_sent_q;
   reg  [AJK_TAG_W-1:0] res_tag_q;
-  reg  [  COUNT_W-1:0] res_pick_q;  // beats left when the picked beat is sent
+  reg  [  COUNT_W-1:0] res_pick_q;
   reg  [ AJK_BEAT_W-1:0] res_word_q;
   reg                  res_lost_q;  // a record handed over onto a packet still in the buffer
 
@@ -80,15 +81,18 @@ module ajk_host_output_props #(
     if (!rst_n) begin
       res_held_q <= 1'b0;
       res_left_q <= {COUNT_W{1'b0}};
+      res_sent_q <= {COUNT_W{1'b0}};
       res_lost_q <= 1'b0;
     end else begin
       if (res_handover && res_held_q && !res_last_send) res_lost_q <= 1'b1;
       if (res_handover) begin
         res_held_q <= 1'b1;
         res_left_q <= res_beats;
+        res_sent_q <= {COUNT_W{1'b0}};
       end else if (res_send) begin
         res_held_q <= !res_last_send;
         res_left_q <= res_left_q - 1'b1;
+        res_sent_q <= res_sent_q + 1'b1;
       end
     end
   end
@@ -97,7 +101,7 @@ module ajk_host_output_props #(
     if (res_handover) begin
       res_beats_q <= res_beats;
       res_tag_q   <= out_res_status[AJK_RES_TAG_LSB+:AJK_TAG_W];
-      res_pick_q  <= res_beats - res_pick;
+      res_pick_q  <= res_pick;
       res_word_q  <= res_image[res_pick*AJK_BEAT_W+:AJK_BEAT_W];
     end
   end
@@ -106,6 +110,7 @@ module ajk_host_output_props #(
   reg                    soft_held_q;
   reg  [    COUNT_W-1:0] soft_beats_q;
   reg  [    COUNT_W-1:0] soft_left_q;
+  reg  [    COUNT_W-1:0] soft_sent_q;
   reg  [  AJK_TAG_W-1:0] soft_tag_q;
   reg  [    COUNT_W-1:0] soft_pick_q;
   reg  [ AJK_BEAT_W-1:0] soft_word_q;
@@ -117,15 +122,18 @@ module ajk_host_output_props #(
     if (!rst_n) begin
       soft_held_q <= 1'b0;
       soft_left_q <= {COUNT_W{1'b0}};
+      soft_sent_q <= {COUNT_W{1'b0}};
       soft_lost_q <= 1'b0;
     end else begin
       if (soft_handover && soft_held_q && !soft_last_send) soft_lost_q <= 1'b1;
       if (soft_handover) begin
         soft_held_q <= 1'b1;
         soft_left_q <= soft_beats;
+        soft_sent_q <= {COUNT_W{1'b0}};
       end else if (soft_send) begin
         soft_held_q <= !soft_last_send;
         soft_left_q <= soft_left_q - 1'b1;
+        soft_sent_q <= soft_sent_q + 1'b1;
       end
     end
   end
@@ -134,7 +142,7 @@ module ajk_host_output_props #(
     if (soft_handover) begin
       soft_beats_q <= soft_beats;
       soft_tag_q   <= out_res_status[AJK_RES_TAG_LSB+:AJK_TAG_W];
-      soft_pick_q  <= soft_beats - soft_pick;
+      soft_pick_q  <= soft_pick;
       soft_word_q  <= out_soft_record[soft_pick*AJK_BEAT_W+:AJK_BEAT_W];
     end
   end
@@ -279,7 +287,7 @@ module ajk_host_output_props #(
     if (CHECK_DATA == 1 || CHECK_DATA == 3) begin : g_res_data
       host_output_res_data :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(m_axis_res_tvalid && res_left_q == res_pick_q) || m_axis_res_tdata == res_word_q);
+          !(m_axis_res_tvalid && res_sent_q == res_pick_q) || m_axis_res_tdata == res_word_q);
 
       host_output_res_data_stable :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -290,7 +298,7 @@ module ajk_host_output_props #(
     if (CHECK_DATA >= 2 && SOFT_OUTPUT_ENABLE != 0) begin : g_soft_data
       host_output_soft_data :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(m_axis_soft_tvalid && soft_left_q == soft_pick_q) || m_axis_soft_tdata == soft_word_q);
+          !(m_axis_soft_tvalid && soft_sent_q == soft_pick_q) || m_axis_soft_tdata == soft_word_q);
 
       host_output_soft_data_stable :
       assert property (@(posedge clk) disable iff (!rst_n)
