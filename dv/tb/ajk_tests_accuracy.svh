@@ -21,8 +21,8 @@ class ajk_test_accuracy extends ajk_test;
     void'($value$plusargs("ACC_CASE_DIR=%s", case_dir));
     void'($value$plusargs("ACC_SEED=%s", seed_name));
     if (name == "accuracy_reduced") begin
-      add_run("gross_144", 4_000, 200);
-      add_run("cluster_one_type", 4_000, 200);
+      add_run("gross_144", 4_000, 2_000);
+      add_run("cluster_one_type", 4_000, 2_000);
     end else begin
       void'($value$plusargs("ACC_CASE=%s", case_name));
       void'($value$plusargs("ACC_RATE_PPM=%d", ppm));
@@ -57,8 +57,9 @@ class ajk_test_accuracy extends ajk_test;
       fail($sformatf("%s: case does not load or commit (%0d)", path, err));
       return 0;
     end
-    for (int n = 0; n < ajk_dpi_case_writes(); n++)
+    for (int n = 0; n < ajk_dpi_case_writes(); n++) begin
       apply_write(code, 12'(ajk_dpi_case_write_addr(n)), ajk_dpi_case_write_data(n));
+    end
     code.reg_image(addr, data);
     for (int n = 0; n < ajk_dpi_case_writes(); n++) begin
       bit found = 0;
@@ -67,8 +68,8 @@ class ajk_test_accuracy extends ajk_test;
           found = 1;
       end
       if (!found) begin
-        fail($sformatf("%s: write 0x%08x to 0x%03x is not in the rebuilt register image", path,
-                       ajk_dpi_case_write_data(n), ajk_dpi_case_write_addr(n)));
+        fail($sformatf("%s: write to 0x%03x not in the rebuilt image", path,
+                       ajk_dpi_case_write_addr(n)));
         return 0;
       end
     end
@@ -228,6 +229,9 @@ class ajk_test_accuracy extends ajk_test;
     if (prior > 511) prior = 511;
     code.set_priors(prior);
     code.name = $sformatf("%s_p%0d", case_name, ppm);
+    // Plain BP is the fixed-point model of the build without the cluster engine. The
+    // double-precision model takes its priors from PRIOR (eighths), as the testbench passes it
+    // no exact prior.
     plain = code.copy({code.name, "_plain"});
     plain_model = new(AJK_TB_LANES, 0, env.soft_built);
     env.model.loaded = null;
@@ -275,12 +279,13 @@ class ajk_test_accuracy extends ajk_test;
     // RESULT
     target_met = 10 * ((count_rtl > count_double) ? count_rtl - count_double :
                    count_double - count_rtl) <= count_double + 30;
-    $display("ACCURACY %s p %.4f prior %0d trials %0d rtl %0d fixed %0d double %0d plain %0d differ %0d cycles %0d %s",
-             case_name, p, prior, trials, count_rtl, count_fixed, count_double, count_plain,
-             differ, env.cycle() - start, target_met ? "met" : "MISSED");
+    $display(
+        "ACCURACY %s p %.4f prior %0d trials %0d rtl %0d fixed %0d double %0d plain %0d differ %0d cycles %0d %s",
+        case_name, p, prior, trials, count_rtl, count_fixed, count_double, count_plain, differ,
+        longint'(env.cycle() - start), target_met ? "met" : "MISSED");
     if (differ != 0 || env.sb.errors != sb_errors)
-      fail($sformatf("%s at p = %.4f: %0d results differ from the fixed-point model, %0d missing",
-                     case_name, p, differ, missing));
+      fail($sformatf("%s at p = %.4f: %0d results differ, %0d missing, %0d scoreboard errors",
+                     case_name, p, differ, missing, env.sb.errors - sb_errors));
     if (!target_met)
       fail($sformatf("%s at p = %.4f: %0d failures against %0d of the double-precision model",
                      case_name, p, count_rtl, count_double));
