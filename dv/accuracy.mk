@@ -12,8 +12,8 @@ ACCURACY_RUNS     := $(foreach c,$(ACCURACY_CASES),$(foreach p,$(ACCURACY_PPM),$
 acc_case = $(basename $(1))
 acc_ppm  = $(subst .,,$(suffix $(1)))
 
-# One case at one rate: BUILD/accuracy/CASE.PPM. The simulator runs these about eight times
-# faster than the Verilator build of the testbench, so it runs them.
+# One case at one rate: BUILD/accuracy/CASE.PPM. The simulator runs these several times faster
+# than the Verilator build of the testbench, and needs no separate build, so it runs them.
 $(ACCURACY_DIR)/%.status:
 	@mkdir -p $(@D)
 	@start=$$(date +%s); \
