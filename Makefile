@@ -44,6 +44,7 @@ test: cases-check
 
 include dv/model/model.mk
 include dv/dv.mk
+include dv/accuracy.mk
 include dv/unit/clu/clu.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
