@@ -320,7 +320,7 @@ module ajk_host_output_props #(
   cover property (@(posedge clk) disable iff (!rst_n)
       m_axis_res_tvalid && !m_axis_res_tready && res_left_q == res_beats_q - 7'd1);
   host_output_cover_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) res_last_send && res_handover);
+  cover property (@(posedge clk) disable iff (!rst_n) res_handover && $past(res_last_send));
   host_output_cover_res_six :
   cover property (@(posedge clk) disable iff (!rst_n) res_last_send && res_beats_q == 7'd6);
 

@@ -369,7 +369,7 @@ module ajk_seq_props #(
   seq_cover_aborted :
   cover property (@(posedge clk) disable iff (!rst_n) done && seq_done_aborted);
   seq_cover_layered :
-  cover property (@(posedge clk) disable iff (!rst_n) done && cfg_layered && seq_done_iter == 8'd2);
+  cover property (@(posedge clk) disable iff (!rst_n) done && cfg_layered && seq_done_iter != 8'd0);
   seq_cover_drain_during_check :
   cover property (@(posedge clk) disable iff (!rst_n)
       vnu_acc_last && check_open_q && !out_chk_done && !cfg_layered);

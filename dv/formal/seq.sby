@@ -18,7 +18,9 @@ progress: mode prove
 beats: mode bmc
 beats: depth 48
 cover: mode cover
-cover: depth 40
+cover_plain: depth 40
+cover_cluster: depth 48
+cover_fold2: depth 40
 
 [engines]
 safety: abc pdr
