@@ -293,6 +293,7 @@ endclass
 // the first cycle after reset ends.
 class ajk_test_reset_traffic extends ajk_test;
   bit with_aborts;
+  bit stop_traffic;  // a member, so that the forked senders see it change
 
   function new(string name, ajk_env env, bit with_aborts);
     super.new(name, env);
@@ -368,18 +369,18 @@ class ajk_test_reset_traffic extends ajk_test;
       ajk_code code = pick_code(round);
       int span = $urandom_range(4_000, 500);
       bit do_reset = !with_aborts || (round % 2 == 0);
-      bit stop = 0;
       $display("[%0d] round %0d: %s, %s", env.cycle(), round, code.describe(),
                do_reset ? "reset" : "drain");
+      stop_traffic = 0;
       env.program_ok(code);
       env.set_backpressure($urandom_range(100, 30));
       env.synd.gap_pct = $urandom_range(40, 0);
       fork
         begin
           fork
-            while (!stop) env.send(traffic_job(code));
+            while (!stop_traffic) env.send(traffic_job(code));
             if (with_aborts) begin
-              while (!stop) begin
+              while (!stop_traffic) begin
                 env.wait_cycles($urandom_range(300, 20));
                 if (env.sb.res_queue.size() > 0)
                   env.abort(env.sb.res_queue[$urandom_range(env.sb.res_queue.size()-1, 0)].tag);
@@ -391,7 +392,7 @@ class ajk_test_reset_traffic extends ajk_test;
             env.reset($urandom_range(6, 1));
             disable fork;
           end else begin
-            stop = 1;
+            stop_traffic = 1;
             wait fork;
           end
         end
