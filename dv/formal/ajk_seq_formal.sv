@@ -149,6 +149,8 @@ module ajk_seq_formal #(
   );
 
   // PROPERTIES
+  // The cluster pass outlasts the longest check the environment allows, so in that
+  // configuration no drain can end while a check is still open and that cover is left out.
   ajk_seq_props #(
       .FORMAL        (1),
       .ACC_BOUND     (ACC_BOUND),
@@ -156,7 +158,8 @@ module ajk_seq_formal #(
       .READY_BOUND   (READY_BOUND),
       .STALL_BOUND   (STALL_BOUND),
       .CHECK_SAFETY  (CHECK_PROGRESS == 0),
-      .CHECK_PROGRESS(CHECK_PROGRESS)
+      .CHECK_PROGRESS(CHECK_PROGRESS),
+      .COVER_HOLD    (CONFIG != 1)
   ) u_props (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -8,7 +8,8 @@ module ajk_seq_props #(
     parameter integer STALL_BOUND    = 32,  // cycles in a job with nothing issued or awaited
     parameter integer JOB_WATCHDOG   = 1000000,  // seq_job_take to seq_done_valid, simulation
     parameter integer CHECK_SAFETY   = 1,
-    parameter integer CHECK_PROGRESS = 3  // 1 idle wait, 2 beats an iteration, 3 both
+    parameter integer CHECK_PROGRESS = 3,  // 1 idle wait, 2 beats an iteration, 3 both
+    parameter integer COVER_HOLD     = 1   // cover a drain that ends while a check is open
 ) (
     input wire       clk,
     input wire       rst_n,
@@ -370,9 +371,13 @@ module ajk_seq_props #(
   cover property (@(posedge clk) disable iff (!rst_n) done && seq_done_aborted);
   seq_cover_layered :
   cover property (@(posedge clk) disable iff (!rst_n) done && cfg_layered && seq_done_iter != 8'd0);
-  seq_cover_drain_during_check :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      vnu_acc_last && check_open_q && !out_chk_done && !cfg_layered);
+  generate
+    if (COVER_HOLD != 0) begin : g_cover_hold
+      seq_cover_drain_during_check :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          vnu_acc_last && check_open_q && !out_chk_done && !cfg_layered);
+    end
+  endgenerate
   seq_cover_error_job :
   cover property (@(posedge clk) disable iff (!rst_n) done && seq_done_error != AJK_JOB_OK);
 
