@@ -25,7 +25,7 @@ First review
      - serious
      - Owner bit per posterior word. Reads come from the owner, accumulation
        goes to the other array, and owners flip at the end of the layer.
-     - ``layered_cross_row``, ``layered_same_row_12x12``, ``layered_plain_9x9``
+     - ``layered_cross_row``, ``layered_lift_max``, ``layered_plain_9x9``
    * - 2
      - A cluster type whose checks share a third column (lift 4 × 1,
        block 0 = 1 + x + x², block 1 = 1 + x², δ = x²) fed a column's own
@@ -42,7 +42,8 @@ First review
      - Abort takes effect only when a check completes. The estimate under
        check is kept apart from the last checked one, and an aborted job
        never reports converged.
-     - ``abort``
+     - ``abort_before_first``, ``abort_mid_iteration``, ``abort_in_check``,
+       ``abort_layered``, ``abort_result_waiting``, ``abort_next_buffered``
    * - 4
      - ``ENABLE`` cleared after the first beat of a three-beat job left the
        block busy, or turned the tail into a phantom job after a
@@ -75,13 +76,13 @@ First review
      - minor
      - ``CTRL`` is always writable, and ``ENABLE`` 0 to 1 gets SLVERR unless
        the block is idle.
-     - ``register_access``
+     - ``reg_access``
    * - 9
      - A soft record waiting under backpressure was repacked after a
        reconfiguration.
      - minor
      - Both output records are packed in natural column order at job end.
-     - ``reconfigure_soft_waiting``
+     - ``reconfig_soft_waiting``
    * - 10
      - Halving the weights of every order-two offset was wrong, and a
        mirrored repeat of a type passed the repeat check.
@@ -94,13 +95,13 @@ First review
      - minor
      - Superseded by the 121-lane datapath (second review, case 3), on which
        every lift folds into one or two words.
-     - ``decode_9x9``, ``commit_rules``
+     - ``layered_plain_9x9``, ``commit_rules``
    * - 12
      - The 36-lane departure rested on plain BP alone.
      - minor
      - The lane count now rests on the cluster code and the lift limits, and
        both acceptance codes are latency tests.
-     - ``latency_gross``, ``latency_cluster``
+     - ``latency`` (gross code and one-type cluster code)
 
 Second review
 -------------
@@ -138,10 +139,10 @@ Second review
      - 121 lanes. Every lift up to 12 × 12 folds into one or two words with
        its axes ordered, and 8 posterior words and 256 edge entries hold
        every configuration within the capacity limits.
-     - ``decode_11x11``, ``commit_rules``
+     - ``lift_max`` (12 × 12, 11 × 11, 12 × 11), ``commit_rules``
    * - 4
      - ``ABORT`` named no job, so a late abort could stop the next job.
      - serious
      - ``ABORT`` carries the tag of its job. It is taken only while that job
        is in the core and its final check has not completed.
-     - ``abort_wrong_tag``, ``abort_after_final_check``
+     - ``abort_wrong_tag``, ``abort_after_final``
