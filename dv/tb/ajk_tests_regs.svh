@@ -296,6 +296,17 @@ class ajk_test_commit_rules extends ajk_test;
     for (int t = 1; t < 16; t++) c.add_type(0, 0, 1, 2, 0, 1);
     c.type_count = 17;
     expect_code(c, AJK_ERR_STORAGE);
+
+    // The plain-row count is that of the configuration being committed. The code before has no
+    // plain row, and with its count the sixteen types would fit in the 256 edge entries exactly.
+    c = ajk_codes::lift_max(20, 1);
+    c.name = "storage_no_plain_row";
+    expect_code(c, AJK_ERR_NONE);
+    c = ajk_codes::lift_max();
+    c.name = "storage_one_plain_row";
+    for (int t = 0; t < 16; t++) c.add_type(1, 1, 0, 1, 0, 1);
+    expect_code(c, AJK_ERR_STORAGE);
+
     c = ajk_codes::cluster_one();
     c.name = "type_count";
     c.type_count = 17;
