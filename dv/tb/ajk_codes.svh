@@ -35,6 +35,25 @@ class ajk_codes;
     return c;
   endfunction
 
+  // Bivariate bicycle, A = 1 + x + x^2 and B = 1 + y + y^2, with a same-row type in each of
+  // the two blocks. Every column of block 0 sits in clusters of both types.
+  static function ajk_code cluster_two(int cap = 20);
+    ajk_code c = new("cluster_two");
+    c.set_geometry(12, 6, 1, 3);
+    c.add_slot(0, 0, 0, 0);
+    c.add_slot(0, 0, 1, 0);
+    c.add_slot(0, 0, 2, 0);
+    c.add_slot(0, 1, 0, 0);
+    c.add_slot(0, 1, 0, 1);
+    c.add_slot(0, 1, 0, 2);
+    c.add_slot(0, 2, 0, 0);
+    c.add_type(0, 0, 4, 5, 3, 4, 8, 16);
+    c.add_type(0, 0, 1, 2, 0, 1, 8, 16);
+    c.set_priors(37);
+    c.iter_cap = cap;
+    return c;
+  endfunction
+
   // Two rows of weight 8 over four block columns with exactly twelve legal types: four
   // same-row and eight cross-row.
   static function ajk_code two_row_base(string name);

@@ -40,6 +40,7 @@ package ajk_tb_pkg;
     ajk_test_output_backpressure output_backpressure;
     ajk_test_packet_errors packet_errors;
     ajk_test_latency latency;
+    ajk_test_latency_two_types latency_two_types;
     ajk_test_throughput throughput;
     ajk_test_cluster cluster;
     ajk_test_abort abort;
@@ -98,6 +99,10 @@ package ajk_tb_pkg;
       "latency": begin
         latency = new(env);
         return latency;
+      end
+      "latency_two_types": begin
+        latency_two_types = new(env);
+        return latency_two_types;
       end
       "throughput": begin
         throughput = new(env);

@@ -248,30 +248,56 @@ class ajk_test_packet_errors extends ajk_test;
 endclass
 
 class ajk_test_latency extends ajk_test;
-  function new(ajk_env env);
-    super.new("latency", env);
+  function new(ajk_env env, string name = "latency");
+    super.new(name, env);
   endfunction
 
-  task measure(ajk_code code);
+  task measure(ajk_code code, output int cycles, input bit check_target = 1);
     ajk_job job;
-    int cycles;
+    int iterations;
     env.program_ok(code);
     job = job_with_iterations(code, code.iter_cap, 40_000);
     measure_latency(job, cycles);
-    $display(
-        "LATENCY %s: %0d cycles from the last syndrome beat to the last result beat, %0d iterations",
-        code.name, cycles, job.status_iterations());
-    if (job.status_iterations() != code.iter_cap)
-      fail($sformatf("%s: latency job ran %0d iterations", code.name, job.status_iterations()));
-    if (cycles > AJK_TB_LATENCY_TARGET)
+    iterations = job.status_iterations();
+    $display("LATENCY %s: %0d cycles from the last syndrome beat to the last result beat",
+             code.name, cycles);
+    $display("LATENCY %s: %0d iterations, %.1f cycles per iteration on average", code.name,
+             iterations, real'(cycles) / ((iterations > 0) ? iterations : 1));
+    if (iterations != code.iter_cap)
+      fail($sformatf("%s: latency job ran %0d iterations", code.name, iterations));
+    if (check_target && cycles > AJK_TB_LATENCY_TARGET)
       fail($sformatf(
            "%s: latency %0d cycles over the target of %0d", code.name, cycles, AJK_TB_LATENCY_TARGET
            ));
   endtask
 
   virtual task body();
-    measure(ajk_codes::gross(20));
-    if (env.cluster_built) measure(ajk_codes::cluster_one(20));
+    int cycles;
+    measure(ajk_codes::gross(20), cycles);
+    if (env.cluster_built) measure(ajk_codes::cluster_one(20), cycles);
+  endtask
+endclass
+
+// Two same-row cluster types on one row. The second run at half the cap separates the cost of
+// an iteration from the fixed part of the latency.
+class ajk_test_latency_two_types extends ajk_test_latency;
+  function new(ajk_env env);
+    super.new(env, "latency_two_types");
+  endfunction
+
+  virtual task body();
+    int full;
+    int half;
+    real per_iteration;
+    if (!env.cluster_built) begin
+      fail("latency_two_types needs the cluster engine, which this build leaves out");
+      return;
+    end
+    measure(ajk_codes::cluster_two(10), half, 0);
+    measure(ajk_codes::cluster_two(20), full);
+    per_iteration = real'(full - half) / 10.0;
+    $display("LATENCY cluster_two: %.1f cycles per iteration, %.1f cycles outside the iterations",
+             per_iteration, real'(full) - 20.0 * per_iteration);
   endtask
 endclass
 
