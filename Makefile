@@ -34,7 +34,9 @@ lint-slang:
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(call ELAB_CHECK,$(TOP),$(RTL_F)) > $(BUILD)/elab/elab.log 2>&1; \
-	  status=$$?; tail -n 20 $(BUILD)/elab/elab.log; exit $$status
+	  status=$$?; tail -n 20 $(BUILD)/elab/elab.log; \
+	  if [ $$status -eq 0 ]; then echo "elab: no latch, loop, undriven or multiply driven net"; fi; \
+	  exit $$status
 
 clean:
 	rm -rf $(BUILD)
