@@ -3,10 +3,10 @@
 // upper bits of write data are unused by design.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ajk_host_regs.v" -match "*s_axil_wdata*"
 
-
 // The synchronizer's stages are reset asynchronously and shift a constant,
 // which is the intended structure of a reset synchronizer.
 lint_off -rule SYNCASYNCNET -file "*rtl/ajk_reset_sync.v"
+
 // Without the cluster engine the cluster configuration and the second message
 // plane have no reader in the build that leaves the engine out.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ajk_top.v" -match "*cfg_type_*"
