@@ -20,6 +20,9 @@ parameter                     default  meaning
 ``LANES``                     121      datapath lanes. Reduced only for layout and formal.
 ``CLUSTER_ENABLE``            1        0 removes the cluster engine (plain sum-product BP)
 ``SOFT_OUTPUT_ENABLE``        1        0 removes the soft stream and oscillation counters
+``CLU_ENGINES``               3        cluster engines, 1 to 4. Sets how many types of one
+                                       row pair share a flooding pass. Results never depend
+                                       on it.
 ============================  =======  ==================================================
 
 With ``LANES`` = 121 every lift up to 12 × 12 folds into one or two words
@@ -102,7 +105,9 @@ ignored on write. All registers reset to 0.
 offset       name            type  contents
 ===========  ==============  ====  ===========================================
 0x000        ``ID``          RO    ``LANES`` [7:0], ``CLUSTER_ENABLE`` [8],
-                                   ``SOFT_OUTPUT_ENABLE`` [9], 0xA6B9 [31:16]
+                                   ``SOFT_OUTPUT_ENABLE`` [9], ``CLU_ENGINES``
+                                   [12:10] (0 without the cluster engine),
+                                   0xA6B9 [31:16]
 0x004        ``CTRL``        RW    ``ENABLE`` [0], ``ABORT`` [1] (reads 0),
                                    ``ABORT_TAG`` [15:8]
 0x008        ``STATUS``      RO    ``ENABLED`` [0], ``IDLE`` [1], ``BUSY`` [2],

@@ -11,7 +11,24 @@ full).
 
 Widths, limits, register offsets and field positions are in
 ``rtl/include/ajk_defs.vh``. Unless a width is given, ``L`` below is
-``LANES``.
+``LANES``, ``E`` is ``CLU_ENGINES`` and ``P`` is the number of message planes,
+2·E with the cluster engine and 1 without it. Where a width names ``E`` or
+``P``, field e (or plane p) sits at index e (or p) of the flattened vector.
+
+Cluster engines and planes
+--------------------------
+
+A cluster pass runs up to E types of one row pair side by side. Engine e of
+a pass runs its e-th type, and an engine with no type in the pass is idle.
+Every engine sees every read beat of the pass and owns two message planes,
+plane 2e for the c1 role and plane 2e + 1 for the c2 role. Plain rows use
+plane 0 of engine 0. Engine 0's edge memory holds 256 entries. Engine e ≥ 1
+is used only by passes of at least e + 1 types, so it takes part in at most
+⌊16/(e + 1)⌋ passes, and its memory holds ⌊16/(e + 1)⌋ · 16 entries (128, 80
+and 64 entries for engines 1, 2 and 3). Its entries are numbered by its own
+passes, so that its k-th pass owns entries 16k to 16k + 15 when a block
+folds into two words, and 8k to 8k + 7 otherwise. The entry of word w and
+slot k of a pass is the pass's entry base plus 8w + k.
 
 Units
 -----
@@ -25,12 +42,13 @@ unit           contents
 ``ajk_seq``    job and iteration control, active syndrome in check-word layout,
                pass order for both schedules, read-beat issue, drain tracking,
                early stop, iteration cap, abort, oscillation counters
-``ajk_msg``    edge-message memories (two banks, two planes), forward and
-               inverse shifters
+``ajk_msg``    edge-message memories (two banks, two planes for every engine),
+               forward and inverse shifters
 ``ajk_cnu``    plain check lanes with forward and backward recursions
-``ajk_clu``    cluster check lanes, prefix memory, exchange, pair logic, weights
-``ajk_vnu``    posterior arrays, prior load, damping, weighting, accumulation,
-               sign snapshot
+``ajk_clu``    ``CLU_ENGINES`` cluster engines (``ajk_clu_engine``), each with its
+               own check lanes, prefix memory, exchange and pair logic
+``ajk_vnu``    posterior arrays, prior load, damping and weighting of every
+               plane, plane sum, accumulation, sign snapshot
 ``ajk_out``    syndrome engine, residual weight, result and soft record packing
 =============  ===============================================================
 
@@ -79,7 +97,20 @@ signal                        width     meaning
 ``cfg_type_xchg_word_off``    16        r of δ
 ``cfg_type_xchg_group_rot``   16·7      q·m of δ, in lanes
 ``cfg_type_xchg_lane_rot``    16·4      b of δ
+``cfg_cpass_count``           5         cluster passes
+``cfg_cpass_row1``            16·2      R1 of every cluster pass
+``cfg_cpass_row2``            16·2      R2 of every cluster pass
+``cfg_cpass_engine_en``       16·E      engine e has a type in pass c, at c·E + e
+``cfg_cpass_type``            16·E·4    type of engine e in pass c, 0 when idle
+``cfg_cpass_entry``           16·E·8    entry base of engine e in pass c, 0 when idle
 ============================  ========  ===================================================
+
+The pass table is indexed by cluster pass c, from 0. In flooding, commit
+walks the types in index order, and a type joins the open pass when that
+pass has the same R1 and R2 and fewer than E types. Otherwise it opens a new
+pass. In layered every type is a pass of its own. Engine 0's entry base of
+cluster pass c is (plain rows + c) · 8S, the same numbering as the plain
+rows. Without the cluster engine the pass table reads 0 and ``E`` is 1.
 
 The shift of a slot (or of δ) for check word w is word offset
 (w + r) mod S, group rotation q·m plus m when w + r ≥ S, taken modulo N, and
@@ -115,7 +146,8 @@ signal                   from   width       meaning
 =======================  =====  ==========  ==========================================
 ``seq_rd_valid``         seq    1           read beat
 ``seq_rd_post_word``     seq    3           posterior word to read
-``seq_rd_entry``         seq    8           edge entry to read
+``seq_rd_entry``         seq    E·8         edge entry of every engine
+``seq_rd_engine_en``     seq    E           engines whose planes the beat reads (plain: engine 0)
 ``seq_rd_group_rot``     seq    7           group rotation in lanes
 ``seq_rd_lane_rot``      seq    4           lane rotation
 ``seq_rd_first_iter``    seq    1           first iteration, stored messages read as 0
@@ -125,20 +157,22 @@ signal                   from   width       meaning
 ``vnu_rd_post``          vnu    L·17        the posterior word, one cycle after the beat
 ``msg_beat_valid``       msg    1           beat at the check units
 ``msg_beat_post``        msg    L·17        posterior word in check layout
-``msg_beat_old0``        msg    L·10        stored message, plane 0
-``msg_beat_old1``        msg    L·10        stored message, plane 1
+``msg_beat_old``         msg    P·L·10      stored messages of every plane, 0 for an engine
+                                             not enabled on the beat
 ``msg_beat_tag``         msg    36          the beat's tag
 ``msg_beat_syndrome``    msg    L           the beat's syndrome bits
 =======================  =====  ==========  ==========================================
 
 Tag fields (offsets in ``ajk_defs.vh``): kind (plain, collect, emit), side
 (0 for a word of R1, 1 for a word of R2), slot, check word within the row,
-type, first and last beat of the word, last beat of the drain group, and the
-write-back address (entry, posterior word, group and lane rotation).
+cluster pass (0 on plain beats), first and last beat of the word, last beat
+of the drain group, and the write-back address (engine 0's entry, posterior
+word, group and lane rotation). The cluster unit forms the other engines'
+write-back entries from the pass table.
 
-A plain row is read word by word, slots in ascending order. A cluster type
-is read in a collect pass (every word of R1, then of R2 when R2 ≠ R1, slots
-ascending) and an emit pass (the same words, slots descending), with at
+A plain row is read word by word, slots in ascending order. A cluster pass
+is read in a collect phase (every word of R1, then of R2 when R2 ≠ R1, slots
+ascending) and an emit phase (the same words, slots descending), with at
 least ``AJK_CLU_EMIT_GAP`` cycles from the last collect beat to the first
 emit beat. The sequencer sets the drain flag (``PASS_LAST``) on the last beat
 that it must see accumulated before going on: the last beat of an iteration
@@ -158,7 +192,7 @@ Emit beats
 
 The check units send new messages to ``ajk_vnu``, at most one beat a cycle
 between them. ``ajk_cnu`` sends one plane with weight 16. ``ajk_clu`` sends
-up to two planes, with their weights.
+every plane of every engine in the same beat, with their weights.
 
 ============================  ======  ======  =========================================
 signal                        from    width   meaning
@@ -172,11 +206,13 @@ signal                        from    width   meaning
 ``cnu_em_lane_rot``           cnu     4       lane rotation of the slot
 ``cnu_em_pass_last``          cnu     1       drain flag, on the word's last emit
 ``clu_em_valid``              clu     1       emit beat
-``clu_em_new0``, ``_new1``    clu     L·10    μnew, planes 0 and 1
-``clu_em_old0``, ``_old1``    clu     L·10    μold, planes 0 and 1
-``clu_em_plane_en``           clu     2       planes carrying a message
-``clu_em_weight0``, ``_1``    clu     6       weight of each plane
-``clu_em_entry`` and others    clu     -       as for cnu
+``clu_em_new``                clu     P·L·10  μnew of every plane
+``clu_em_old``                clu     P·L·10  μold of every plane
+``clu_em_plane_en``           clu     P       planes carrying a message
+``clu_em_weight``             clu     P·6     weight of every plane
+``clu_em_entry``              clu     E·8     edge entry of every engine
+``clu_em_post_word`` and       clu     -       as for cnu
+others
 ============================  ======  ======  =========================================
 
 ``ajk_vnu`` damps each plane, writes the damped messages through
@@ -187,24 +223,24 @@ the posterior word. ``vnu_acc_last`` pulses in the cycle after the
 accumulation of a beat that carries the drain flag.
 
 Write path between the variable unit and the message unit, counted from an
-emit beat at the variable unit in cycle E:
+emit beat at the variable unit in cycle T:
 
 ==================================  =====  ===========  ==========================================
 signal                              from   width        meaning
 ==================================  =====  ===========  ==========================================
-``vnu_wr_valid``                    vnu    1            damped beat at E + 1, to the other bank
-``vnu_wr_entry``                    vnu    8            edge entry
-``vnu_wr_plane_en``                 vnu    2            planes written
-``vnu_wr_msg0``, ``vnu_wr_msg1``    vnu    L·10         damped unweighted messages
-``vnu_sum_valid``                   vnu    1            plane sum in check layout at E + 3
-``vnu_sum_delta``                   vnu    L·12         the sum
+``vnu_wr_valid``                    vnu    1            damped beat at T + 1, to the other bank
+``vnu_wr_entry``                    vnu    E·8          edge entry of every engine
+``vnu_wr_plane_en``                 vnu    P            planes written
+``vnu_wr_msg``                      vnu    P·L·10       damped unweighted messages
+``vnu_sum_valid``                   vnu    1            plane sum in check layout at T + 3
+``vnu_sum_delta``                   vnu    L·13         the sum
 ``vnu_sum_group_rot``               vnu    7            group rotation of the slot
 ``vnu_sum_lane_rot``                vnu    4            lane rotation of the slot
-``msg_sh_valid``                    msg    1            the sum in column layout at E + 4
-``msg_sh_delta``                    msg    L·12         the rotated sum
+``msg_sh_valid``                    msg    1            the sum in column layout at T + 4
+``msg_sh_delta``                    msg    L·13         the rotated sum
 ==================================  =====  ===========  ==========================================
 
-The word is accumulated at E + 4 and ``vnu_acc_last`` pulses at E + 5. When
+The word is accumulated at T + 4 and ``vnu_acc_last`` pulses at T + 5. When
 two beats in a row hit one word, the second takes the first one's result by
 forwarding. Damping is computed as ((16 − α)·μnew + α·μold + 8) >> 4, which
 equals the specified form. A read or a snapshot in the cycle of a job start,

@@ -17,6 +17,9 @@ localparam integer AJK_POST_WORDS     = 8;
 localparam integer AJK_CHECK_WORDS    = 4;
 localparam integer AJK_EDGE_DEPTH     = 256;
 localparam integer AJK_PREFIX_DEPTH   = 32;  // two words of eight slots, two sides
+localparam integer AJK_MAX_ENGINES    = 4;   // largest supported CLU_ENGINES
+localparam integer AJK_PASS_ENTRIES   = 16;  // edge entries of one pass, two words of eight slots
+localparam integer AJK_MAX_CPASSES    = 16;  // cluster passes
 
 // INDEX WIDTHS
 localparam integer AJK_ROW_W       = 2;
@@ -25,6 +28,8 @@ localparam integer AJK_SLOT_W      = 3;
 localparam integer AJK_LIFT_W      = 4;
 localparam integer AJK_TYPE_W      = 4;
 localparam integer AJK_TYPE_CNT_W  = 5;
+localparam integer AJK_CPASS_W     = 4;  // cluster pass index
+localparam integer AJK_ENGINE_CNT_W = 3;
 localparam integer AJK_PWORD_W     = 3;
 localparam integer AJK_CWORD_W     = 2;
 localparam integer AJK_ENTRY_W     = 8;
@@ -39,7 +44,7 @@ localparam integer AJK_RESID_W     = 9;
 localparam integer AJK_LLR_W       = 10;
 localparam integer AJK_LLR_MAX     = 511;
 localparam integer AJK_POST_W      = 17;
-localparam integer AJK_DELTA_W     = 12; // sum of two planes, or a layered difference of two
+localparam integer AJK_DELTA_W     = 13; // sum of up to eight weighted planes, or a layered difference of two
 localparam integer AJK_WEIGHT_W    = 6;  // signed, four fraction bits
 localparam integer AJK_WEIGHT_FRAC = 4;
 localparam integer AJK_WEIGHT_ONE  = 16;
@@ -92,6 +97,13 @@ localparam [11:0] AJK_REG_SLOT_BASE  = 12'h100; // row * 0x20 + slot * 4
 localparam [11:0] AJK_REG_TYPE_BASE  = 12'h200; // type * 8: slots, then weights
 
 localparam [15:0] AJK_ID_MAGIC     = 16'hA6B9;
+
+// ID fields
+localparam integer AJK_ID_LANES_LSB   = 0;
+localparam integer AJK_ID_CLUSTER     = 8;
+localparam integer AJK_ID_SOFT        = 9;
+localparam integer AJK_ID_ENGINES_LSB = 10;  // 3 bits, 0 without the cluster engine
+localparam integer AJK_ID_MAGIC_LSB   = 16;
 
 // CTRL fields
 localparam integer AJK_CTRL_ENABLE    = 0;
@@ -148,7 +160,7 @@ localparam integer AJK_TAG_KIND_LSB  = 0;   // 2 bits
 localparam integer AJK_TAG_SIDE      = 2;   // 0 row1 (c1), 1 row2 (c2)
 localparam integer AJK_TAG_SLOT_LSB  = 3;   // 3 bits
 localparam integer AJK_TAG_WORD      = 6;   // check word within the row
-localparam integer AJK_TAG_TYPE_LSB  = 7;   // 4 bits
+localparam integer AJK_TAG_CPASS_LSB = 7;   // 4 bits, cluster pass (0 on plain beats)
 localparam integer AJK_TAG_FIRST     = 11;  // first beat of the word
 localparam integer AJK_TAG_LAST      = 12;  // last beat of the word
 localparam integer AJK_TAG_PASS_LAST = 13;  // last beat of the pass
