@@ -15,6 +15,7 @@ class ajk_env;
   int errors;
   int sends_in_flight;
   bit [7:0] tag_counter;
+  ajk_coverage cov;
 
   function new(virtual ajk_clk_if clk_if, virtual ajk_axil_if axil_if, virtual ajk_axis_if synd_if,
                virtual ajk_axis_if res_if, virtual ajk_axis_if soft_if, bit cluster_built,
@@ -29,6 +30,7 @@ class ajk_env;
     res_mon = new("result", 0, res_if, clk_if, sb);
     soft_mon = new("soft", 1, soft_if, clk_if, sb);
     tag_counter = 8'($urandom);
+    cov = new(this);
   endfunction
 
   task start();
@@ -37,6 +39,7 @@ class ajk_env;
     fork
       res_mon.run();
       soft_mon.run();
+      cov.run();
     join_none
   endtask
 

@@ -18,6 +18,7 @@ package ajk_tb_pkg;
   `include "ajk_axil_bfm.svh"
   `include "ajk_scoreboard.svh"
   `include "ajk_stream_bfm.svh"
+  `include "ajk_coverage.svh"
   `include "ajk_env.svh"
   `include "ajk_test_base.svh"
   `include "ajk_tests_regs.svh"
