@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Merge the coverage of every run and print RTL line and branch figures against the target."""
-
 import argparse
 import re
 import subprocess
@@ -14,7 +12,7 @@ parser.add_argument("--tests", type=Path, required=True)
 parser.add_argument("--exclude", type=Path, required=True)
 parser.add_argument("--target", type=float, required=True)
 parser.add_argument("--out", type=Path, required=True)
-parser.add_argument("names", nargs="+")
+parser.add_argument("names", nargs="+", help="runs as BUILD/TEST.SEEDNAME")
 args = parser.parse_args()
 
 problems = []
@@ -32,11 +30,11 @@ for name in args.names:
     status = status_file.read_text().strip() if status_file.exists() else "missing"
     data = args.runs / (name + ".dat")
     if data.exists():
-        data_files.append(str(data))
+        data_files.append(data)
     else:
         problems.append("run %s left no coverage data (%s)" % (name, args.runs / (name + ".log")))
     if status != "pass":
-        if known.get(name):
+        if known.get(name.split("/")[-1]):
             print("known issue fails: %s" % name)
         else:
             problems.append("run %s: %s (%s)" % (name, status, args.runs / (name + ".log")))
@@ -45,10 +43,18 @@ if not data_files:
     print("coverage: no coverage data")
     sys.exit(1)
 
+# Every line of a data file is its header or one point.
+POINT = re.compile(r"C '(.*)' (\d+)$")
+for data in data_files:
+    for number, record in enumerate(data.read_text(errors="replace").splitlines(), 1):
+        if record.startswith("# SystemC::Coverage") or POINT.match(record):
+            continue
+        problems.append("%s line %d not parsed" % (data, number))
+
 # MERGE
 merged = args.out / "merged.dat"
 info = args.out / "merged.info"
-for command in (["verilator_coverage", "--write", str(merged)] + data_files,
+for command in (["verilator_coverage", "--write", str(merged)] + [str(d) for d in data_files],
                 ["verilator_coverage", "--write-info", str(info), str(merged)]):
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode != 0:
@@ -56,9 +62,11 @@ for command in (["verilator_coverage", "--write", str(merged)] + data_files,
         print("coverage: %s failed" % command[0])
         sys.exit(1)
 
+
 # EXCLUSIONS
-# Each line: file | text of exactly one source line | reason. A line that opens a function or a
-# "default: begin" block excludes the whole block.
+# An RTL line: file | text of exactly one source line | reason. A line that opens a function or
+# a "default: begin" block excludes the whole block. A covergroup bin: bin | group.point.bin |
+# reason. Lines starting with # are comments.
 def block_end(code, start):
     opener = code[start - 1]
     if re.match(r"\s*function\b", opener):
@@ -76,14 +84,18 @@ def block_end(code, start):
 
 
 excluded = defaultdict(set)
+excluded_bins = {}
 for number, line in enumerate(args.exclude.read_text().splitlines(), 1):
-    if not line.strip():
+    if not line.strip() or line.lstrip().startswith("#"):
         continue
     fields = [field.strip() for field in line.split("|")]
     if len(fields) != 3 or not all(fields):
         problems.append("exclusion line %d is not 'file | text | reason'" % number)
         continue
-    path, text, _ = fields
+    path, text, reason = fields
+    if path == "bin":
+        excluded_bins[text] = reason
+        continue
     source = Path(path)
     if not source.exists():
         problems.append("exclusion line %d names a missing file %s" % (number, path))
@@ -95,31 +107,55 @@ for number, line in enumerate(args.exclude.read_text().splitlines(), 1):
         continue
     excluded[path].update(range(hits[0], block_end(code, hits[0]) + 1))
 
-# FIGURES
+# LINES AND BRANCHES
+# A line can hold several branch points of one name, so each is keyed by its place among them.
+INFO_SKIP = ("TN:", "FN:", "FNDA:", "FNF:", "FNH:", "LF:", "LH:", "BRF:", "BRH:")
 lines = defaultdict(dict)
 branches = defaultdict(dict)
 current = None
-for record in info.read_text().splitlines():
+inside = False
+ordinal = defaultdict(int)
+for number, record in enumerate(info.read_text().splitlines(), 1):
     if record.startswith("SF:"):
-        current = record[3:]
-        match = re.search(r"(rtl/[^/]+\.v)$", current)
+        match = re.search(r"(rtl/[^/]+\.v)$", record[3:])
         current = match.group(1) if match else None
-    elif current is None:
+        inside = True
+        ordinal = defaultdict(int)
         continue
-    elif record.startswith("DA:"):
-        number, count = record[3:].split(",")[:2]
-        number = int(number)
-        if number not in excluded[current]:
-            lines[current][number] = max(lines[current].get(number, 0), int(count))
+    if record == "end_of_record":
+        inside = False
+        continue
+    if record.startswith(INFO_SKIP) and (inside or record.startswith("TN:")):
+        continue
+    if not inside or not record.startswith(("DA:", "BRDA:")):
+        problems.append("%s line %d not parsed: %s" % (info, number, record[:60]))
+        continue
+    if current is None:
+        continue
+    if record.startswith("DA:"):
+        fields = record[3:].split(",")
+        number_text, count = fields[0], fields[1] if len(fields) > 1 else ""
+        if not number_text.isdigit() or not count.isdigit():
+            problems.append("%s line %d not parsed: %s" % (info, number, record[:60]))
+            continue
+        source_line = int(number_text)
+        if source_line not in excluded[current]:
+            lines[current][source_line] = max(lines[current].get(source_line, 0), int(count))
         elif int(count) > 0:
-            problems.append("excluded line %s:%d was reached" % (current, number))
-    elif record.startswith("BRDA:"):
-        number, block, branch, count = record[5:].split(",")
-        number = int(number)
-        if number not in excluded[current]:
-            key = (number, block, branch)
-            hit = 0 if count == "-" else int(count)
-            branches[current][key] = max(branches[current].get(key, 0), hit)
+            problems.append("excluded line %s:%d was reached" % (current, source_line))
+    else:
+        fields = record[5:].split(",")
+        if len(fields) != 4 or not fields[0].isdigit() or not (fields[3].isdigit() or fields[3] == "-"):
+            problems.append("%s line %d not parsed: %s" % (info, number, record[:60]))
+            continue
+        source_line = int(fields[0])
+        if source_line in excluded[current]:
+            continue
+        name = (source_line, fields[1], fields[2])
+        key = name + (ordinal[name],)
+        ordinal[name] += 1
+        hit = 0 if fields[3] == "-" else int(fields[3])
+        branches[current][key] = max(branches[current].get(key, 0), hit)
 
 rtl_files = sorted(str(path) for path in Path("rtl").glob("*.v"))
 notes = ["%s holds no coverage points" % path for path in rtl_files
@@ -132,6 +168,7 @@ def ratio(table):
     return hit, total, (100.0 * hit / total if total else 100.0)
 
 
+print("RTL lines and branches, merged over %d runs" % len(data_files))
 print("%-28s %18s %18s" % ("file", "lines", "branches"))
 sums = [0, 0, 0, 0]
 for path in rtl_files:
@@ -147,7 +184,6 @@ branch_pct = 100.0 * sums[2] / sums[3] if sums[3] else 0.0
 print("%-28s %5d/%-5d %5.1f%% %5d/%-5d %5.1f%%" % (
     "total", sums[0], sums[1], line_pct, sums[2], sums[3], branch_pct))
 
-# WORST AREAS
 print("\nuncovered lines (first 12 a file):")
 for path in rtl_files:
     missed = sorted(number for number, count in lines[path].items() if count == 0)
@@ -159,22 +195,50 @@ for path in rtl_files:
 for note in notes:
     print("note: " + note)
 
-# COVER POINTS
-# Cover properties of the checkers arrive as user points of the merged data.
-points = defaultdict(int)
-for record in merged.read_text().splitlines():
-    if "v_user" not in record:
-        continue
-    match = re.match(r"C '(.*)' (\d+)$", record)
+# POINTS OF THE MERGED DATA
+cover_properties = defaultdict(int)
+bins = defaultdict(int)
+for record in merged.read_text(errors="replace").splitlines():
+    match = POINT.match(record)
     if not match:
         continue
     keys = dict(field.split("\x02", 1) for field in match.group(1).split("\x01")[1:] if "\x02" in field)
-    name = "%s:%s" % (keys.get("f", "?"), keys.get("l", "?"))
-    points[name] = max(points[name], int(match.group(2)))
-unhit = sorted(name for name, count in points.items() if count == 0)
-print("\ncover points of the checkers: %d of %d hit" % (len(points) - len(unhit), len(points)))
+    page = keys.get("page", "")
+    if page.startswith("v_user"):
+        name = "%s:%s" % (keys.get("f", "?"), keys.get("l", "?"))
+        cover_properties[name] = max(cover_properties[name], int(match.group(2)))
+    elif page.startswith("v_covergroup"):
+        if keys.get("bin_type") in ("illegal", "ignore"):
+            continue
+        name = re.sub(r"^__vlAnonCG_", "", keys.get("h", "?"))
+        bins[name] += int(match.group(2))
+
+# Cover properties of the checkers are reported, and the test plan does not rely on them.
+unhit = sorted(name for name, count in cover_properties.items() if count == 0)
+print("\ncover properties of the checkers: %d of %d hit" % (
+    len(cover_properties) - len(unhit), len(cover_properties)))
 for name in unhit:
     print("  never hit: %s" % name)
+
+# COVERGROUP BINS
+if not bins:
+    problems.append("the merged data holds no covergroup bins")
+print("\ncovergroup bins of the test plan:")
+for name in sorted(bins):
+    note = ""
+    if bins[name] == 0 and name in excluded_bins:
+        note = "  excluded: " + excluded_bins[name]
+    elif bins[name] == 0:
+        note = "  NOT HIT"
+        problems.append("bin %s is never hit and has no exclusion" % name)
+    elif name in excluded_bins:
+        problems.append("excluded bin %s was hit %d times" % (name, bins[name]))
+    print("  %-52s %8d%s" % (name, bins[name], note))
+for name in sorted(set(excluded_bins) - set(bins)):
+    problems.append("exclusion names bin %s, which no covergroup has" % name)
+bins_hit = sum(1 for count in bins.values() if count > 0)
+print("covergroup bins: %d of %d hit, %d excluded" % (
+    bins_hit, len(bins), sum(1 for name in bins if bins[name] == 0 and name in excluded_bins)))
 
 for problem in problems:
     print("coverage: " + problem)
@@ -184,5 +248,5 @@ if line_pct < args.target or branch_pct < args.target:
     sys.exit(1)
 if problems:
     sys.exit(1)
-print("coverage: lines %.1f%% and branches %.1f%% meet the %g%% target" % (
+print("coverage: lines %.1f%% and branches %.1f%% meet the %g%% target, every bin hit or excluded" % (
     line_pct, branch_pct, args.target))
