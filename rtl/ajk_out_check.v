@@ -47,60 +47,62 @@ module ajk_out_check #(
     // cycle of seq_chk_start, the others follow back to back.
     reg                  out_issue_sh;  // a beat after the first is in the shift stage
     reg  [BEAT_W-1:0]    out_beat_sh;   // back at 0 after every check
-    wire [2:0]           beat_count = cfg_fold2 ? {cfg_block_rows[1:0], 1'b0} : cfg_block_rows;
-    wire [2:0]           beat_final = beat_count - 3'd1;
-    wire                 beat_valid_sh = seq_chk_start || out_issue_sh;
-    wire                 beat_last_sh = ({1'b0, out_beat_sh} == beat_final);
-    wire [BEAT_W-1:0]    beat_next = (beat_valid_sh && !beat_last_sh) ? out_beat_sh + 1'b1 :
-                                                                        {BEAT_W{1'b0}};
+    wire [2:0]           out_beat_count = cfg_fold2 ? {cfg_block_rows[1:0], 1'b0} : cfg_block_rows;
+    wire [2:0]           out_beat_final = out_beat_count - 3'd1;
+    wire                 out_beat_valid_sh = seq_chk_start || out_issue_sh;
+    wire                 out_beat_last_sh = ({1'b0, out_beat_sh} == out_beat_final);
+    wire [BEAT_W-1:0]    out_beat_next = (out_beat_valid_sh && !out_beat_last_sh) ?
+                                         out_beat_sh + 1'b1 : {BEAT_W{1'b0}};
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             out_issue_sh <= 1'b0;
             out_beat_sh  <= {BEAT_W{1'b0}};
         end else begin
-            out_issue_sh <= beat_valid_sh && !beat_last_sh;
-            out_beat_sh  <= beat_next;
+            out_issue_sh <= out_beat_valid_sh && !out_beat_last_sh;
+            out_beat_sh  <= out_beat_next;
         end
     end
 
     // SHIFT CONTROLS
     // Computed for the next beat and registered, so they are ready in the
     // cycle of seq_chk_start. Between checks they hold the first beat's.
-    wire [AJK_ROW_W-1:0] next_row = cfg_fold2 ? {1'b0, beat_next[1]} : beat_next;
-    wire                 next_half = cfg_fold2 && beat_next[0];
-    wire [LIFT_W-1:0]    next_weight = cfg_row_weight[next_row*LIFT_W+:LIFT_W];
+    wire [AJK_ROW_W-1:0] out_row_next = cfg_fold2 ? {1'b0, out_beat_next[1]} : out_beat_next;
+    wire                 out_half_next = cfg_fold2 && out_beat_next[0];
+    wire [LIFT_W-1:0]    out_weight_next = cfg_row_weight[out_row_next*LIFT_W+:LIFT_W];
 
-    reg  [SLOTS-1:0]        ctl_enable;
-    reg  [SLOTS*WORD_W-1:0] ctl_word;
-    reg  [SLOTS*GROT_W-1:0] ctl_group;
-    reg  [SLOTS*LROT_W-1:0] ctl_lane;
-    reg  [BCOL_W-1:0]       slot_bcol;
-    reg                     slot_wrap;
-    reg  [GROT_W:0]         group_sum;
+    reg  [SLOTS-1:0]        out_enable_next;
+    reg  [SLOTS*WORD_W-1:0] out_word_next;
+    reg  [SLOTS*GROT_W-1:0] out_group_next;
+    reg  [SLOTS*LROT_W-1:0] out_lane_next;
+    reg  [BCOL_W-1:0]       out_slot_bcol_next;
+    reg                     out_slot_wrap_next;
+    reg  [GROT_W:0]         out_group_sum_next;
     integer                 ctl_slot;
-    integer                 ctl_index;
+    integer                 out_ctl_index;
 
     always @(*) begin
         for (ctl_slot = 0; ctl_slot < SLOTS; ctl_slot = ctl_slot + 1) begin
-            ctl_index = next_row * SLOTS + ctl_slot;
-            slot_bcol = cfg_slot_bcol[ctl_index*BCOL_W+:BCOL_W];
-            slot_wrap = next_half && cfg_slot_word_off[ctl_index];
+            out_ctl_index = out_row_next * SLOTS + ctl_slot;
+            out_slot_bcol_next = cfg_slot_bcol[out_ctl_index*BCOL_W+:BCOL_W];
+            out_slot_wrap_next = out_half_next && cfg_slot_word_off[out_ctl_index];
 
             // column word past the fold: one group further
-            group_sum = {1'b0, cfg_slot_group_rot[ctl_index*GROT_W+:GROT_W]};
-            if (slot_wrap) begin
-                group_sum = group_sum + {4'd0, cfg_lift_m};
+            out_group_sum_next = {1'b0, cfg_slot_group_rot[out_ctl_index*GROT_W+:GROT_W]};
+            if (out_slot_wrap_next) begin
+                out_group_sum_next = out_group_sum_next + {4'd0, cfg_lift_m};
             end
-            if (group_sum >= {1'b0, cfg_lane_count}) begin
-                group_sum = group_sum - {1'b0, cfg_lane_count};
+            if (out_group_sum_next >= {1'b0, cfg_lane_count}) begin
+                out_group_sum_next = out_group_sum_next - {1'b0, cfg_lane_count};
             end
 
-            ctl_enable[ctl_slot] = (ctl_slot < next_weight);
-            ctl_word[ctl_slot*WORD_W+:WORD_W] = cfg_fold2 ?
-                {slot_bcol[BCOL_W-2:0], next_half ^ cfg_slot_word_off[ctl_index]} : slot_bcol;
-            ctl_group[ctl_slot*GROT_W+:GROT_W] = group_sum[GROT_W-1:0];
-            ctl_lane[ctl_slot*LROT_W+:LROT_W] = cfg_slot_lane_rot[ctl_index*LROT_W+:LROT_W];
+            out_enable_next[ctl_slot] = (ctl_slot < out_weight_next);
+            out_word_next[ctl_slot*WORD_W+:WORD_W] = cfg_fold2 ?
+                {out_slot_bcol_next[BCOL_W-2:0],
+                 out_half_next ^ cfg_slot_word_off[out_ctl_index]} : out_slot_bcol_next;
+            out_group_next[ctl_slot*GROT_W+:GROT_W] = out_group_sum_next[GROT_W-1:0];
+            out_lane_next[ctl_slot*LROT_W+:LROT_W] =
+                cfg_slot_lane_rot[out_ctl_index*LROT_W+:LROT_W];
         end
     end
 
@@ -116,10 +118,10 @@ module ajk_out_check #(
             out_group_sh  <= {(SLOTS * GROT_W) {1'b0}};
             out_lane_sh   <= {(SLOTS * LROT_W) {1'b0}};
         end else begin
-            out_enable_sh <= ctl_enable;
-            out_word_sh   <= ctl_word;
-            out_group_sh  <= ctl_group;
-            out_lane_sh   <= ctl_lane;
+            out_enable_sh <= out_enable_next;
+            out_word_sh   <= out_word_next;
+            out_group_sh  <= out_group_next;
+            out_lane_sh   <= out_lane_next;
         end
     end
 
@@ -127,7 +129,7 @@ module ajk_out_check #(
     // The first beat reads vnu_snap straight, the later ones the captured copy.
     // The choice rests on a register, to keep seq_chk_start off the wide select.
     reg  [8*LANES-1:0] out_snap_chk;
-    wire [8*LANES-1:0] snap_sh = out_issue_sh ? out_snap_chk : vnu_snap;
+    wire [8*LANES-1:0] out_snap_sh = out_issue_sh ? out_snap_chk : vnu_snap;
 
     always @(posedge clk) begin
         if (seq_chk_start) begin
@@ -136,36 +138,36 @@ module ajk_out_check #(
     end
 
     // SHIFT STAGE
-    wire [LANES-1:0]       lane_used;
-    wire [SLOTS*LANES-1:0] shifted_sh;
-    wire [LANES-1:0]       syndrome_sh = seq_syndrome[out_beat_sh*LANES+:LANES];
+    wire [LANES-1:0]       out_lane_used;
+    wire [SLOTS*LANES-1:0] out_shifted_sh;
+    wire [LANES-1:0]       out_syndrome_sh = seq_syndrome[out_beat_sh*LANES+:LANES];
 
     genvar lane;
     genvar shifter;
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_used
-            assign lane_used[lane] = (lane < cfg_lane_count);
+            assign out_lane_used[lane] = (lane < cfg_lane_count);
         end
 
         for (shifter = 0; shifter < SLOTS; shifter = shifter + 1) begin : g_shifter
-            wire [WORD_W-1:0] word = out_word_sh[shifter*WORD_W+:WORD_W];
-            wire [LANES-1:0]  shift_out;
+            wire [WORD_W-1:0] out_shift_word_sh = out_word_sh[shifter*WORD_W+:WORD_W];
+            wire [LANES-1:0]  out_shift_sh;
 
             ajk_shift #(
                 .LANES  (LANES),
                 .WIDTH  (1),
                 .INVERSE(0)
             ) u_shift (
-                .shift_in      (snap_sh[word*LANES+:LANES]),
+                .shift_in      (out_snap_sh[out_shift_word_sh*LANES+:LANES]),
                 .shift_group   (out_group_sh[shifter*GROT_W+:GROT_W]),
                 .shift_lane    (out_lane_sh[shifter*LROT_W+:LROT_W]),
                 .cfg_lift_m    (cfg_lift_m),
                 .cfg_lane_count(cfg_lane_count),
                 .cfg_lane_j    (cfg_lane_j),
-                .shift_out     (shift_out)
+                .shift_out     (out_shift_sh)
             );
 
-            assign shifted_sh[shifter*LANES+:LANES] = out_enable_sh[shifter] ? shift_out :
+            assign out_shifted_sh[shifter*LANES+:LANES] = out_enable_sh[shifter] ? out_shift_sh :
                                                                                 {LANES{1'b0}};
         end
     endgenerate
@@ -184,64 +186,65 @@ module ajk_out_check #(
             out_first_ac <= 1'b0;
             out_last_ac  <= 1'b0;
         end else begin
-            out_valid_ac <= beat_valid_sh;
+            out_valid_ac <= out_beat_valid_sh;
             out_first_ac <= seq_chk_start;
-            out_last_ac  <= beat_valid_sh && beat_last_sh;
+            out_last_ac  <= out_beat_valid_sh && out_beat_last_sh;
         end
     end
 
     always @(posedge clk) begin
-        if (beat_valid_sh) begin
-            out_shifted_ac  <= shifted_sh;
-            out_syndrome_ac <= syndrome_sh & lane_used;
+        if (out_beat_valid_sh) begin
+            out_shifted_ac  <= out_shifted_sh;
+            out_syndrome_ac <= out_syndrome_sh & out_lane_used;
         end
     end
 
     // PARITY, COUNT AND ACCUMULATE STAGE
     // One carry-save tree takes the word's parity bits and the running sum.
-    reg  [LANES-1:0]   parity_ac;
+    reg  [LANES-1:0]   out_parity_ac;
     reg  [RESID_W-1:0] out_resid_acc;
-    reg  [RESID_W-1:0] resid_sum;
+    reg  [RESID_W-1:0] out_resid_sum_ac;
     integer            parity_slot;
     integer            count_lane;
 
     always @(*) begin
-        parity_ac = out_syndrome_ac;
+        out_parity_ac = out_syndrome_ac;
         for (parity_slot = 0; parity_slot < SLOTS; parity_slot = parity_slot + 1) begin
-            parity_ac = parity_ac ^ out_shifted_ac[parity_slot*LANES+:LANES];
+            out_parity_ac = out_parity_ac ^ out_shifted_ac[parity_slot*LANES+:LANES];
         end
 
-        resid_sum = out_first_ac ? {RESID_W{1'b0}} : out_resid_acc;
+        out_resid_sum_ac = out_first_ac ? {RESID_W{1'b0}} : out_resid_acc;
         for (count_lane = 0; count_lane < LANES; count_lane = count_lane + 1) begin
-            resid_sum = resid_sum + {{(RESID_W - 1) {1'b0}}, parity_ac[count_lane]};
+            out_resid_sum_ac = out_resid_sum_ac +
+                               {{(RESID_W - 1) {1'b0}}, out_parity_ac[count_lane]};
         end
     end
 
     always @(posedge clk) begin
         if (out_valid_ac) begin
-            out_resid_acc <= resid_sum;
+            out_resid_acc <= out_resid_sum_ac;
         end
     end
 
     // CHECK RESULT AND LAST CHECKED ESTIMATE
-    wire check_end = out_valid_ac && out_last_ac;
+    wire out_check_end_ac = out_valid_ac && out_last_ac;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             out_chk_done  <= 1'b0;
             out_chk_resid <= {RESID_W{1'b0}};
         end else begin
-            out_chk_done <= check_end;
-            if (check_end) begin
-                out_chk_resid <= resid_sum;
+            out_chk_done <= out_check_end_ac;
+            if (out_check_end_ac) begin
+                out_chk_resid <= out_resid_sum_ac;
             end
         end
     end
 
     always @(posedge clk) begin
-        if (check_end) begin
+        if (out_check_end_ac) begin
             out_snap_last  <= out_snap_chk;
-            out_resid_last <= resid_sum;
+            out_resid_last <= out_resid_sum_ac;
         end
     end
 
