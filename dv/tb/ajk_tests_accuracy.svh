@@ -229,9 +229,9 @@ class ajk_test_accuracy extends ajk_test;
     if (prior > 511) prior = 511;
     code.set_priors(prior);
     code.name = $sformatf("%s_p%0d", case_name, ppm);
-    // Plain BP is the fixed-point model of the build without the cluster engine. The
-    // double-precision model takes its priors from PRIOR (eighths), as the testbench passes it
-    // no exact prior.
+    // The model's plain BP is the fixed-point model of the build without the cluster engine,
+    // which in that build is env.model itself. The double-precision model takes its priors from
+    // PRIOR (eighths), as the testbench passes it no exact prior.
     plain = code.copy({code.name, "_plain"});
     plain_model = new(AJK_TB_LANES, 0, env.soft_built);
     env.model.loaded = null;
@@ -251,14 +251,16 @@ class ajk_test_accuracy extends ajk_test;
       model_decode(env.model, code, job.syndrome, job.tag, AJK_MODE_FIXED, beats);
       fixed_beats.push_back(beats);
       count_fixed += failure(code, job.syndrome, beats_correction(code, beats), e, logical);
-      model_decode(env.model, code, job.syndrome, job.tag, AJK_MODE_DOUBLE, beats);
-      count_double += failure(code, job.syndrome, beats_correction(code, beats), e, logical);
+      if (env.cluster_built) begin
+        model_decode(env.model, code, job.syndrome, job.tag, AJK_MODE_DOUBLE, beats);
+        count_double += failure(code, job.syndrome, beats_correction(code, beats), e, logical);
 
-      // The plain model shares the DPI state, so both wrappers reload after it.
-      plain_model.loaded = null;
-      model_decode(plain_model, plain, job.syndrome, job.tag, AJK_MODE_FIXED, beats);
-      count_plain += failure(plain, job.syndrome, beats_correction(plain, beats), e, logical);
-      env.model.loaded = null;
+        // The plain model shares the DPI state, so both wrappers reload after it.
+        plain_model.loaded = null;
+        model_decode(plain_model, plain, job.syndrome, job.tag, AJK_MODE_FIXED, beats);
+        count_plain += failure(plain, job.syndrome, beats_correction(plain, beats), e, logical);
+        env.model.loaded = null;
+      end
 
       jobs.push_back(job);
       errors.push_back(e);
@@ -277,25 +279,27 @@ class ajk_test_accuracy extends ajk_test;
     differ += missing;
 
     // RESULT
+    // The plain-BP build has no failure target, only bit-exactness against its model.
     target_met = 10 * ((count_rtl > count_double) ? count_rtl - count_double :
                    count_double - count_rtl) <= count_double + 30;
-    $display(
-        "ACCURACY %s p %.4f prior %0d trials %0d rtl %0d fixed %0d double %0d plain %0d differ %0d cycles %0d %s",
-        case_name, p, prior, trials, count_rtl, count_fixed, count_double, count_plain, differ,
-        longint'(env.cycle() - start), target_met ? "met" : "MISSED");
+    if (env.cluster_built)
+      $display(
+          "ACCURACY %s p %.4f prior %0d trials %0d rtl %0d fixed %0d double %0d plain %0d differ %0d cycles %0d %s",
+          case_name, p, prior, trials, count_rtl, count_fixed, count_double, count_plain, differ,
+          longint'(env.cycle() - start), target_met ? "met" : "MISSED");
+    else
+      $display("ACCURACY_PLAIN %s p %.4f prior %0d trials %0d rtl %0d model %0d differ %0d cycles %0d",
+               case_name, p, prior, trials, count_rtl, count_fixed, differ,
+               longint'(env.cycle() - start));
     if (differ != 0 || env.sb.errors != sb_errors)
       fail($sformatf("%s at p = %.4f: %0d results differ, %0d missing, %0d scoreboard errors",
                      case_name, p, differ, missing, env.sb.errors - sb_errors));
-    if (!target_met)
+    if (env.cluster_built && !target_met)
       fail($sformatf("%s at p = %.4f: %0d failures against %0d of the double-precision model",
                      case_name, p, count_rtl, count_double));
   endtask
 
   virtual task body();
-    if (!env.cluster_built) begin
-      fail("the accuracy test needs the build with the cluster engine");
-      return;
-    end
     foreach (case_names[n]) run(case_names[n], rates_ppm[n], trial_counts[n]);
   endtask
 endclass
