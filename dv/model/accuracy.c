@@ -28,7 +28,7 @@ static int load(const char *dir, const char *name, double p, int plain, ajk_case
   char path[1024];
   snprintf(path, sizeof(path), "%s/%s.case", dir, name);
   if (ajk_case_load(path, c) != 0) return -1;
-  ajk_model_init(m, AJK_M_LANES_DEFAULT, !plain, 1);
+  ajk_model_init(m, AJK_M_LANES_DEFAULT, !plain, 1, AJK_M_ENGINES_DEFAULT);
   for (int i = 0; i < c->writes; i++) ajk_model_reg_write(m, c->write_addr[i], c->write_data[i], 0xF, 1);
   int prior = (int)lround(8.0 * log((1.0 - p) / p));
   if (prior > AJK_M_LLR_MAX) prior = AJK_M_LLR_MAX;

@@ -24,14 +24,14 @@ static int in_range(int value, int limit) { return value >= 0 && value < limit; 
 /* Default build until ajk_dpi_reset names one. */
 static void ensure(void) {
   if (model_ready) return;
-  ajk_model_init(&model, AJK_M_LANES_DEFAULT, 1, 1);
+  ajk_model_init(&model, AJK_M_LANES_DEFAULT, 1, 1, AJK_M_ENGINES_DEFAULT);
   model_ready = 1;
 }
 
 /* BUILD AND REGISTERS */
 
-void ajk_dpi_reset(int lanes, int cluster_enable, int soft_enable) {
-  ajk_model_init(&model, lanes, cluster_enable, soft_enable);
+void ajk_dpi_reset(int lanes, int cluster_enable, int soft_enable, int engines) {
+  ajk_model_init(&model, lanes, cluster_enable, soft_enable, engines);
   model_ready = 1;
   memset(&result, 0, sizeof(result));
   memset(syndrome, 0, sizeof(syndrome));
@@ -149,7 +149,7 @@ int ajk_dpi_logical_failure(void) { return ajk_case_logical_failure(&loaded_case
 int ajk_dpi_load_case(const char *path) {
   ensure();
   if (ajk_case_load(path, &loaded_case) != 0) return -1;
-  ajk_model_init(&model, model.lanes, model.cluster_enable, model.soft_enable);
+  ajk_model_init(&model, model.lanes, model.cluster_enable, model.soft_enable, model.engines);
   for (int c = 0; c < AJK_M_MAX_COLS; c++)
     if (loaded_case.prob[c] > 0.0 && loaded_case.prob[c] < 1.0) {
       double p = loaded_case.prob[c];

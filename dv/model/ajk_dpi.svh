@@ -29,13 +29,20 @@ localparam int AJK_DER_LANE_J = 12;
 localparam int AJK_DER_PRIOR = 13;
 localparam int AJK_DER_WORD_OF = 14;
 localparam int AJK_DER_LANE_OF = 15;
+localparam int AJK_DER_CPASS_COUNT = 16;
+localparam int AJK_DER_CPASS_TYPE = 17;
+localparam int AJK_DER_CPASS_ENTRY = 18;
+localparam int AJK_DER_CPASS_ROW1 = 19;
+localparam int AJK_DER_CPASS_ROW2 = 20;
 
 // BUILD AND REGISTERS
 // Build options of the block under test; also clears every register.
+// engines is CLU_ENGINES, 1 to 4.
 import "DPI-C" function void ajk_dpi_reset(
   input int lanes,
   input int cluster_enable,
-  input int soft_enable
+  input int soft_enable,
+  input int engines
 );
 // Returns the response (0 OKAY, 2 SLVERR) of a block with the given idle state.
 import "DPI-C" function int ajk_dpi_reg_write(
@@ -57,6 +64,8 @@ import "DPI-C" function int ajk_dpi_checks();
 // Derived configuration of the last commit (AJK_DER_*), -1 out of range. Slot
 // values are indexed by row * 8 + slot, exchange values by type, lanes by
 // lane, and AJK_DER_WORD_OF and AJK_DER_LANE_OF by position i * m + j.
+// AJK_DER_CPASS_TYPE and AJK_DER_CPASS_ENTRY are indexed by pass * 4 + engine
+// and give -1 for an idle engine, AJK_DER_CPASS_ROW1 and _ROW2 by pass.
 import "DPI-C" function int ajk_dpi_derived(
   input int which,
   input int index

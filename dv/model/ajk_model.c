@@ -8,6 +8,7 @@ int ajk_model_decode_real(const ajk_model_t *m, const uint8_t *syndrome, int tag
                           ajk_result_t *res);
 int ajk_model_residual(const ajk_cfg_t *cfg, const uint8_t *hard, const uint8_t *syndrome);
 void ajk_model_pack(const ajk_model_t *m, ajk_result_t *res);
+int ajk_model_schedule(const ajk_cfg_t *cfg, int *order);
 
 /* ARITHMETIC */
 
@@ -79,11 +80,16 @@ static int end_value(int x) { return x == EMPTY ? AJK_M_LLR_MAX : x; }
 #define RESP_OKAY   0
 #define RESP_SLVERR 2
 
-void ajk_model_init(ajk_model_t *m, int lanes, int cluster_enable, int soft_enable) {
+static int engine_count(int engines) {
+  return engines < 1 ? 1 : (engines > AJK_M_MAX_ENGINES ? AJK_M_MAX_ENGINES : engines);
+}
+
+void ajk_model_init(ajk_model_t *m, int lanes, int cluster_enable, int soft_enable, int engines) {
   memset(m, 0, sizeof(*m));
   m->lanes = lanes;
   m->cluster_enable = cluster_enable;
   m->soft_enable = soft_enable;
+  m->engines = engine_count(engines);
 }
 
 void ajk_model_set_real_prior(ajk_model_t *m, int group, double llr) {
@@ -117,7 +123,7 @@ static uint32_t *reg_at(ajk_regs_t *r, uint32_t addr, uint32_t *mask, int *clust
 
 int ajk_model_commit(ajk_model_t *m) {
   ajk_cfg_t cfg;
-  int code = ajk_model_validate(&m->regs, m->lanes, m->cluster_enable, &cfg);
+  int code = ajk_model_validate(&m->regs, m->lanes, m->cluster_enable, m->engines, &cfg);
   m->regs.error = (uint32_t)code;
   if (code != 0) {
     m->enabled = 0;
@@ -163,8 +169,9 @@ int ajk_model_reg_write(ajk_model_t *m, uint32_t addr, uint32_t data, uint32_t s
 int ajk_model_reg_read(const ajk_model_t *m, uint32_t addr, int idle, uint32_t *data) {
   *data = 0;
   if (addr == 0x000) {
+    uint32_t engines = m->cluster_enable ? (uint32_t)m->engines : 0u;
     *data = ((uint32_t)m->lanes & 0xFFu) | ((uint32_t)(m->cluster_enable != 0) << 8) |
-            ((uint32_t)(m->soft_enable != 0) << 9) | (0xA6B9u << 16);
+            ((uint32_t)(m->soft_enable != 0) << 9) | ((engines & 7u) << 10) | (0xA6B9u << 16);
     return RESP_OKAY;
   }
   if (addr == 0x004) {
@@ -217,7 +224,32 @@ static int same_pairs(const int *t_slot, int u_first_a, int u_second_a, int u_fi
   return direct || crossed;
 }
 
-int ajk_model_validate(const ajk_regs_t *r, int lanes, int cluster_enable, ajk_cfg_t *cfg) {
+/* Cluster passes over the first type registers, as commit groups them, with
+ * every engine's entry base. Returns the pass count. */
+static int group_passes(const int *row1, const int *row2, int types, int engines, int layered, int plain,
+                        int fold, ajk_cfg_t *cfg) {
+  int engine_passes[AJK_M_MAX_ENGINES] = {0};
+  int count = 0;
+  for (int t = 0; t < types; t++) {
+    int c = count - 1, e = 0;
+    if (c >= 0)
+      while (e < engines && cfg->cpass_type[c][e] >= 0) e++;
+    int joins = c >= 0 && !layered && e < engines && cfg->cpass_row1[c] == row1[t] && cfg->cpass_row2[c] == row2[t];
+    if (!joins) {
+      c = count++;
+      e = 0;
+      cfg->cpass_row1[c] = row1[t];
+      cfg->cpass_row2[c] = row2[t];
+      for (int k = 0; k < AJK_M_MAX_ENGINES; k++) cfg->cpass_type[c][k] = cfg->cpass_entry[c][k] = -1;
+    }
+    cfg->cpass_type[c][e] = t;
+    cfg->cpass_entry[c][e] = 8 * fold * (e == 0 ? plain + c : engine_passes[e]);
+    engine_passes[e]++;
+  }
+  return count;
+}
+
+int ajk_model_validate(const ajk_regs_t *r, int lanes, int cluster_enable, int engines, ajk_cfg_t *cfg) {
   int l = (int)(r->geometry & 0xFu);
   int m = (int)((r->geometry >> 4) & 0xFu);
   int rows = (int)((r->geometry >> 8) & 7u);
@@ -275,15 +307,29 @@ int ajk_model_validate(const ajk_regs_t *r, int lanes, int cluster_enable, ajk_c
 
   /* 8 STORAGE */
   int named[AJK_M_MAX_ROWS] = {0};
+  int reg_row1[AJK_M_MAX_TYPES], reg_row2[AJK_M_MAX_TYPES];
   int type_regs = types < AJK_M_MAX_TYPES ? types : AJK_M_MAX_TYPES;
   for (int t = 0; t < type_regs; t++) {
     type_fields_t tf = type_fields(r->type[t]);
+    reg_row1[t] = tf.row1;
+    reg_row2[t] = tf.row2;
     named[tf.row1] = 1;
     named[tf.row2] = 1;
   }
   int plain = 0;
   for (int row = 0; row < rows; row++) plain += !named[row];
-  if (cols * fold > 8 || rows * fold > 4 || (plain + types) * fold * 8 > 256) return 8;
+  if (cols * fold > 8 || rows * fold > 4) return 8;
+
+  /* Types past the sixteenth have no registers and each takes a pass of engine 0. */
+  int engine_total = cluster_enable ? engine_count(engines) : 1;
+  int layered = (int)((r->decode >> 16) & 1u);
+  int cpasses = group_passes(reg_row1, reg_row2, type_regs, engine_total, layered, plain, fold, cfg);
+  if ((plain + cpasses + types - type_regs) * fold * 8 > 256) return 8;
+  for (int e = 1; e < engine_total; e++) {
+    int own = 0;
+    for (int c = 0; c < cpasses; c++) own += cfg->cpass_type[c][e] >= 0;
+    if (own * fold * 8 > (16 / (e + 1)) * 16) return 8;
+  }
 
   /* 9 TYPE_COUNT */
   if (types > 16) return 9;
@@ -348,7 +394,7 @@ int ajk_model_validate(const ajk_regs_t *r, int lanes, int cluster_enable, ajk_c
   cfg->checks = rows * l * m;
   cfg->iter_cap = (int)(r->decode & 0xFFu);
   cfg->damping = (int)((r->decode >> 8) & 0xFu);
-  cfg->layered = (int)((r->decode >> 16) & 1u);
+  cfg->layered = layered;
   for (int row = 0; row < rows; row++) {
     cfg->row_weight[row] = d[row];
     cfg->row_plain[row] = !named[row];
@@ -373,6 +419,9 @@ int ajk_model_validate(const ajk_regs_t *r, int lanes, int cluster_enable, ajk_c
     cfg->type_dx[t] = dx[t];
     cfg->type_dy[t] = dy[t];
   }
+  cfg->engines = engine_total;
+  cfg->cpass_count = cpasses;
+  cfg->plain_count = plain;
   cfg->pass_count = 0;
   for (int row = 0; row < rows; row++)
     if (cfg->row_plain[row]) {
@@ -427,6 +476,15 @@ int ajk_model_derived(const ajk_cfg_t *cfg, int lanes, int which, int index) {
       return index >= 0 && index < lm ? (index / cfg->m) % cfg->fold : -1;
     case AJK_DER_LANE_OF:
       return index >= 0 && index < lm ? ((index / cfg->m) / cfg->fold) * cfg->m + index % cfg->m : -1;
+    case AJK_DER_CPASS_COUNT: return cfg->cpass_count;
+    case AJK_DER_CPASS_TYPE:
+    case AJK_DER_CPASS_ENTRY: {
+      int pass = index / AJK_M_MAX_ENGINES, engine = index % AJK_M_MAX_ENGINES;
+      if (index < 0 || pass >= cfg->cpass_count) return -1;
+      return which == AJK_DER_CPASS_TYPE ? cfg->cpass_type[pass][engine] : cfg->cpass_entry[pass][engine];
+    }
+    case AJK_DER_CPASS_ROW1: return index >= 0 && index < cfg->cpass_count ? cfg->cpass_row1[index] : -1;
+    case AJK_DER_CPASS_ROW2: return index >= 0 && index < cfg->cpass_count ? cfg->cpass_row2[index] : -1;
     default: return -1;
   }
 }
@@ -617,6 +675,17 @@ typedef struct {
   ajk_pass_out_t out;
 } decode_state_t;
 
+/* Passes of an iteration in the order the block runs them: plain rows, then
+ * every cluster pass with its engines in order. Returns the count. */
+int ajk_model_schedule(const ajk_cfg_t *cfg, int *order) {
+  int count = 0;
+  for (int p = 0; p < cfg->plain_count; p++) order[count++] = p;
+  for (int c = 0; c < cfg->cpass_count; c++)
+    for (int e = 0; e < cfg->engines; e++)
+      if (cfg->cpass_type[c][e] >= 0) order[count++] = cfg->plain_count + cfg->cpass_type[c][e];
+  return count;
+}
+
 /* Row that owns the edges of a role in a pass. */
 static int pass_row(const ajk_cfg_t *cfg, int pass, int role) {
   if (cfg->pass_kind[pass] == AJK_PASS_PLAIN) return cfg->pass_index[pass];
@@ -676,7 +745,9 @@ int ajk_model_decode(const ajk_model_t *m, const uint8_t *syndrome, int tag, int
   static int32_t post[AJK_M_MAX_COLUMNS], next[AJK_M_MAX_COLUMNS];
   uint8_t hard[AJK_M_MAX_COLUMNS], prev[AJK_M_MAX_COLUMNS];
   int osc[AJK_M_MAX_COLUMNS];
+  int order[AJK_M_MAX_PASSES];
   int lm = cfg->l * cfg->m;
+  int passes = ajk_model_schedule(cfg, order);
 
   memset(&st, 0, sizeof(st));
   memcpy(st.in.syndrome, syndrome, (size_t)cfg->checks);
@@ -695,14 +766,14 @@ int ajk_model_decode(const ajk_model_t *m, const uint8_t *syndrome, int tag, int
 
   for (int t = 1; t <= cfg->iter_cap; t++) {
     if (cfg->layered) {
-      for (int pass = 0; pass < cfg->pass_count; pass++) {
+      for (int n = 0; n < passes; n++) {
         memcpy(next, post, sizeof(next));
-        run_pass(cfg, &st, pass, post, next, 1);
+        run_pass(cfg, &st, order[n], post, next, 1);
         memcpy(post, next, sizeof(post));
       }
     } else {
       for (int c = 0; c < cfg->columns; c++) next[c] = cfg->prior[c / lm];
-      for (int pass = 0; pass < cfg->pass_count; pass++) run_pass(cfg, &st, pass, post, next, 0);
+      for (int n = 0; n < passes; n++) run_pass(cfg, &st, order[n], post, next, 0);
       memcpy(post, next, sizeof(post));
     }
 

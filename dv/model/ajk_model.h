@@ -20,6 +20,9 @@ extern "C" {
 #define AJK_M_RES_BEATS     6     /* status beat and five correction beats */
 #define AJK_M_SOFT_BEATS    72
 #define AJK_M_LANES_DEFAULT 121
+#define AJK_M_MAX_ENGINES   4
+#define AJK_M_ENGINES_DEFAULT 3
+#define AJK_M_MAX_CPASSES   16
 
 /* ARITHMETIC */
 #define AJK_M_LLR_MAX       511
@@ -59,6 +62,11 @@ extern "C" {
 #define AJK_DER_PRIOR           13  /* index: block column */
 #define AJK_DER_WORD_OF         14  /* index: position i * m + j within a block */
 #define AJK_DER_LANE_OF         15  /* index: position i * m + j within a block */
+#define AJK_DER_CPASS_COUNT     16
+#define AJK_DER_CPASS_TYPE      17  /* index: pass * 4 + engine; -1 for an idle engine */
+#define AJK_DER_CPASS_ENTRY     18  /* index: pass * 4 + engine; -1 for an idle engine */
+#define AJK_DER_CPASS_ROW1      19  /* index: pass */
+#define AJK_DER_CPASS_ROW2      20  /* index: pass */
 
 /* Register file as the block holds it, with unused bits cleared. */
 typedef struct {
@@ -95,15 +103,22 @@ typedef struct {
   int type_slot[AJK_M_MAX_TYPES][4]; /* 1a, 1b, 2a, 2b */
   int type_w_rem[AJK_M_MAX_TYPES], type_w_pair[AJK_M_MAX_TYPES];
   int type_dx[AJK_M_MAX_TYPES], type_dy[AJK_M_MAX_TYPES]; /* delta */
+  int plain_count;
   int pass_count;
   int pass_kind[AJK_M_MAX_PASSES];   /* AJK_PASS_PLAIN or AJK_PASS_CLUSTER */
   int pass_index[AJK_M_MAX_PASSES];  /* block row or type */
+  int engines;
+  int cpass_count;
+  int cpass_row1[AJK_M_MAX_CPASSES], cpass_row2[AJK_M_MAX_CPASSES];
+  int cpass_type[AJK_M_MAX_CPASSES][AJK_M_MAX_ENGINES];  /* -1 for an idle engine */
+  int cpass_entry[AJK_M_MAX_CPASSES][AJK_M_MAX_ENGINES]; /* entry base, -1 for an idle engine */
 } ajk_cfg_t;
 
 typedef struct {
   int lanes;
   int cluster_enable;
   int soft_enable;
+  int engines;                    /* CLU_ENGINES, 1 to 4 */
   ajk_regs_t regs;
   int enabled;                    /* CTRL.ENABLE */
   int committed;                  /* a commit has succeeded since init */
@@ -162,7 +177,8 @@ int ajk_weigh(int mu, int w);
 int ajk_sext(uint32_t value, int bits);
 
 /* REGISTERS AND COMMIT */
-void ajk_model_init(ajk_model_t *m, int lanes, int cluster_enable, int soft_enable);
+/* An engine count outside 1 to 4 is taken as the nearest supported value. */
+void ajk_model_init(ajk_model_t *m, int lanes, int cluster_enable, int soft_enable, int engines);
 /* Register write as seen by a block with the given idle state; returns the
  * response, 0 OKAY or 2 SLVERR. Setting ENABLE from 0 to 1 commits. */
 int ajk_model_reg_write(ajk_model_t *m, uint32_t addr, uint32_t data, uint32_t strb, int idle);
@@ -171,7 +187,7 @@ int ajk_model_reg_write(ajk_model_t *m, uint32_t addr, uint32_t data, uint32_t s
 int ajk_model_reg_read(const ajk_model_t *m, uint32_t addr, int idle, uint32_t *data);
 /* Validate the registers as they stand; returns the commit error code and
  * fills cfg on success. */
-int ajk_model_validate(const ajk_regs_t *regs, int lanes, int cluster_enable, ajk_cfg_t *cfg);
+int ajk_model_validate(const ajk_regs_t *regs, int lanes, int cluster_enable, int engines, ajk_cfg_t *cfg);
 /* Commit as a CTRL write does: returns the error code, sets ENABLE on success. */
 int ajk_model_commit(ajk_model_t *m);
 /* Real prior of a column group in nats for the double model. Without one the
@@ -198,7 +214,8 @@ int ajk_model_decode(const ajk_model_t *m, const uint8_t *syndrome, int tag, int
 /* Result and soft record of a short (1) or long (2) packet. */
 void ajk_model_packet_error(const ajk_model_t *m, int tag, int error, ajk_result_t *res);
 /* One pass of the fixed-point model (plain row or cluster type, pass order
- * as the algorithm notes give it); returns 0, or -1 for a bad pass index. */
+ * as the algorithm notes give it); returns 0, or -1 for a bad pass index.
+ * The pass list keeps one pass a type whatever the engine count. */
 int ajk_model_pass(const ajk_cfg_t *cfg, int pass, const ajk_pass_in_t *in, ajk_pass_out_t *out);
 
 /* CASE FILES */

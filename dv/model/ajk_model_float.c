@@ -5,6 +5,7 @@
 
 int ajk_model_residual(const ajk_cfg_t *cfg, const uint8_t *hard, const uint8_t *syndrome);
 void ajk_model_pack(const ajk_model_t *m, ajk_result_t *res);
+int ajk_model_schedule(const ajk_cfg_t *cfg, int *order);
 int ajk_model_decode_real(const ajk_model_t *m, const uint8_t *syndrome, int tag, int abort_at,
                           ajk_result_t *res);
 
@@ -183,7 +184,9 @@ int ajk_model_decode_real(const ajk_model_t *m, const uint8_t *syndrome, int tag
   static double post[AJK_M_MAX_COLUMNS], next[AJK_M_MAX_COLUMNS];
   uint8_t hard[AJK_M_MAX_COLUMNS], prev[AJK_M_MAX_COLUMNS];
   int osc[AJK_M_MAX_COLUMNS];
+  int order[AJK_M_MAX_PASSES];
   int lm = cfg->l * cfg->m;
+  int passes = ajk_model_schedule(cfg, order);
 
   res->tag = tag;
   memset(&st, 0, sizeof(st));
@@ -202,14 +205,16 @@ int ajk_model_decode_real(const ajk_model_t *m, const uint8_t *syndrome, int tag
 
   for (int t = 1; t <= cfg->iter_cap; t++) {
     if (cfg->layered) {
-      for (int pass = 0; pass < cfg->pass_count; pass++) {
+      for (int n = 0; n < passes; n++) {
         memcpy(next, post, sizeof(next));
-        run_pass(cfg, &st, pass, post, next, syndrome, 1);
+        run_pass(cfg, &st, order[n], post, next, syndrome, 1);
         memcpy(post, next, sizeof(post));
       }
     } else {
+      /* Every type adds into Λ(t) on its own, in type order, so that the
+       * rounding of the sum never depends on how types share a pass. */
       for (int c = 0; c < cfg->columns; c++) next[c] = cfg->prior_real[c / lm];
-      for (int pass = 0; pass < cfg->pass_count; pass++) run_pass(cfg, &st, pass, post, next, syndrome, 0);
+      for (int n = 0; n < passes; n++) run_pass(cfg, &st, order[n], post, next, syndrome, 0);
       memcpy(post, next, sizeof(post));
     }
 
