@@ -9,6 +9,10 @@ import sys
 from functools import reduce
 
 LIMIT = 511
+LANES = 121
+MAX_ENGINES = 4
+DEFAULT_ENGINES = 3
+DER_CPASS_COUNT, DER_CPASS_TYPE, DER_CPASS_ENTRY, DER_CPASS_ROW1, DER_CPASS_ROW2 = 16, 17, 18, 19, 20
 
 
 # ARITHMETIC
@@ -101,6 +105,122 @@ class Config:
     def moved(self, pos, delta):
         i, j = divmod(pos, self.m)
         return ((i + delta[0]) % self.l) * self.m + (j + delta[1]) % self.m
+
+
+# COMMIT RULES, from the register values alone
+
+def fold_of(l, m, lanes):
+    """S = l / G for the largest divisor G of l with G * m <= lanes."""
+    groups = max((g for g in range(1, l + 1) if l % g == 0 and g * m <= lanes), default=0)
+    return l // groups if groups else 0
+
+
+def cluster_passes(pairs, engines, layered):
+    """Types in index order; a type joins the open pass when it has the same
+    ordered row pair and the pass has room, otherwise it opens a new one."""
+    passes = []
+    for t, pair in enumerate(pairs):
+        if passes and not layered and passes[-1]["rows"] == pair and len(passes[-1]["types"]) < engines:
+            passes[-1]["types"].append(t)
+        else:
+            passes.append({"rows": pair, "types": [t]})
+    return passes
+
+
+def pass_table(passes, plain, fold):
+    """Rows and (type, entry base) of every engine slot of every pass, (-1, -1)
+    for an idle engine. Engine 0 counts plain rows and cluster passes, every
+    other engine only its own passes."""
+    words = 8 * fold
+    table = []
+    for c, cluster in enumerate(passes):
+        engines = []
+        for e in range(MAX_ENGINES):
+            if e >= len(cluster["types"]):
+                engines.append((-1, -1))
+            elif e == 0:
+                engines.append((cluster["types"][0], (plain + c) * words))
+            else:
+                own = sum(1 for earlier in passes[:c] if len(earlier["types"]) > e)
+                engines.append((cluster["types"][e], own * words))
+        table.append((cluster["rows"], engines))
+    return table
+
+
+def commit(reg, engines, lanes=LANES):
+    """Commit code and, on success, the cluster pass table with entry bases."""
+    geometry = reg.get(0x00C, 0)
+    l, m = geometry & 0xF, (geometry >> 4) & 0xF
+    rows, cols = (geometry >> 8) & 7, (geometry >> 12) & 0xF
+    layered = (reg.get(0x010, 0) >> 16) & 1
+    count = reg.get(0x014, 0) & 0x1F
+
+    if not (1 <= l <= 12 and 1 <= m <= 12) or fold_of(l, m, lanes) not in (1, 2):
+        return 1, None
+    fold = fold_of(l, m, lanes)
+    if not (1 <= rows <= 4 and 1 <= cols <= 8):
+        return 2, None
+    if cols * l * m > 288 or rows * l * m > 144:
+        return 3, None
+
+    weight = [reg.get(0x020 + 4 * r, 0) & 0xF for r in range(rows)]
+    if any(not 1 <= d <= 8 for d in weight):
+        return 4, None
+    slot = [[((reg.get(0x100 + 0x20 * r + 4 * k, 0)) & 7, (reg.get(0x100 + 0x20 * r + 4 * k, 0) >> 4) & 0xF,
+              (reg.get(0x100 + 0x20 * r + 4 * k, 0) >> 8) & 0xF) for k in range(weight[r])] for r in range(rows)]
+    if any(b >= cols or x >= l or y >= m for row in slot for b, x, y in row):
+        return 4, None
+    if any(len(set(row)) != len(row) for row in slot):
+        return 5, None
+    if any(sum(1 for b, _, _ in row if b == c) > 3 for row in slot for c in range(cols)):
+        return 6, None
+    if any(sum(1 for row in slot for b, _, _ in row if b == c) > 4 for c in range(cols)):
+        return 7, None
+
+    # Types past the sixteenth have no registers, and each counts as a pass of engine 0.
+    words = [reg.get(0x200 + 8 * t, 0) for t in range(min(count, 16))]
+    pairs = [(w & 3, (w >> 2) & 3) for w in words]
+    plain = sum(1 for r in range(rows) if all(r not in pair for pair in pairs))
+    passes = cluster_passes(pairs, engines, layered)
+    if cols * fold > 8 or rows * fold > 4:
+        return 8, None
+    if (plain + len(passes) + max(0, count - 16)) * 8 * fold > 256:
+        return 8, None
+    for e in range(1, engines):
+        if sum(1 for p in passes if len(p["types"]) > e) * 8 * fold > (16 // (e + 1)) * 16:
+            return 8, None
+    if count > 16:
+        return 9, None
+
+    def offset(r1, k1, r2, k2):
+        (_, x1, y1), (_, x2, y2) = slot[r1][k1], slot[r2][k2]
+        return (x1 - x2) % l, (y1 - y2) % m
+
+    types = []
+    for w in words:
+        r1, r2 = w & 3, (w >> 2) & 3
+        s1a, s1b, s2a, s2b = [(w >> shift) & 7 for shift in (4, 8, 12, 16)]
+        if r1 >= rows or r2 >= rows or max(s1a, s1b) >= weight[r1] or max(s2a, s2b) >= weight[r2]:
+            return 10, None
+        if s1a == s1b or s2a == s2b:
+            return 10, None
+        if slot[r1][s1a][0] != slot[r2][s2a][0] or slot[r1][s1b][0] != slot[r2][s2b][0]:
+            return 10, None
+        delta = offset(r1, s1a, r2, s2a)
+        if delta != offset(r1, s1b, r2, s2b) or (r1 == r2 and delta == (0, 0)):
+            return 10, None
+        types.append((r1, r2, frozenset({(s1a, s2a), (s1b, s2b)}), delta))
+    for r1, r2, named, delta in types:
+        shared = {(k1, k2) for k1 in range(weight[r1]) for k2 in range(weight[r2])
+                  if slot[r1][k1][0] == slot[r2][k2][0] and offset(r1, k1, r2, k2) == delta}
+        if shared != named:
+            return 11, None
+    for t, (r1, r2, named, _) in enumerate(types):
+        mirror = (r2, r1, frozenset((b, a) for a, b in named))
+        if any((u[0], u[1], u[2]) in ((r1, r2, named), mirror) for u in types[:t]):
+            return 12, None
+
+    return 0, pass_table(passes, plain, fold)
 
 
 # ONE PASS: a list of (role, position, slot, column, new message, weight)
@@ -207,19 +327,57 @@ def load_library(path):
     lib.ajk_dpi_set_error.argtypes = [ctypes.c_int, ctypes.c_uint64]
     lib.ajk_dpi_reg_write.argtypes = [ctypes.c_uint, ctypes.c_uint, ctypes.c_uint, ctypes.c_int]
     lib.ajk_dpi_load_case.argtypes = [ctypes.c_char_p]
+    lib.ajk_dpi_reset.argtypes = [ctypes.c_int] * 4
+    lib.ajk_dpi_derived.argtypes = [ctypes.c_int, ctypes.c_int]
     return lib
 
 
-def read_writes(path):
-    writes = []
+def read_case(path):
+    writes, expect_error = [], 0
     with open(path) as f:
         for line in f:
             fields = line.split("#")[0].split()
             if fields and fields[0] == "write":
                 writes.append((int(fields[1], 16), int(fields[2], 16)))
-            if fields and fields[0] == "expect_error" and int(fields[1]) != 0:
-                return None
-    return writes
+            if fields and fields[0] == "expect_error":
+                expect_error = int(fields[1])
+    return writes, expect_error
+
+
+def model_table(lib):
+    """The cluster pass table that the C model reports through the DPI layer."""
+    table = []
+    for c in range(lib.ajk_dpi_derived(DER_CPASS_COUNT, 0)):
+        rows = (lib.ajk_dpi_derived(DER_CPASS_ROW1, c), lib.ajk_dpi_derived(DER_CPASS_ROW2, c))
+        table.append((rows, [(lib.ajk_dpi_derived(DER_CPASS_TYPE, c * 4 + e),
+                              lib.ajk_dpi_derived(DER_CPASS_ENTRY, c * 4 + e)) for e in range(MAX_ENGINES)]))
+    return table
+
+
+def check_commits(lib, path, writes):
+    """Commit codes and pass tables of one case for every engine count; returns failures."""
+    name = os.path.basename(path)
+    failures = 0
+    for engines in range(1, MAX_ENGINES + 1):
+        for layered in (None, 0, 1):
+            reg = dict(writes)
+            lib.ajk_dpi_reset(LANES, 1, 1, engines)
+            got = lib.ajk_dpi_load_case(path.encode())
+            if layered is not None:
+                reg[0x010] = (reg.get(0x010, 0) & ~(1 << 16)) | layered << 16
+                lib.ajk_dpi_reg_write(0x004, 0, 0xF, 1)
+                lib.ajk_dpi_reg_write(0x010, reg[0x010], 0xF, 1)
+                got = lib.ajk_dpi_commit()
+            expected, table = commit(reg, engines)
+            label = "%s, %d engines, %s" % (name, engines, "as written" if layered is None else
+                                              "layered" if layered else "flooding")
+            if got != expected:
+                print("FAIL %s: commit code %d, expected %d" % (label, got, expected))
+                failures += 1
+            elif table is not None and model_table(lib) != table:
+                print("FAIL %s: pass table %s, expected %s" % (label, model_table(lib), table))
+                failures += 1
+    return failures
 
 
 def main():
@@ -232,22 +390,35 @@ def main():
     rng = random.Random("crosscheck")
     passed = failed = 0
 
-    for name in sorted(os.listdir(args.cases)):
+    names = sorted(name for name in os.listdir(args.cases) if name.endswith(".case"))
+    if not names:
+        print("FAIL no case files in %s" % args.cases)
+        return 1
+    for name in names:
         path = os.path.join(args.cases, name)
-        writes = read_writes(path)
-        if not name.endswith(".case") or writes is None:
+        writes, expect_error = read_case(path)
+        commit_failures = check_commits(lib, path, writes)
+        failed += commit_failures
+        passed += 3 * MAX_ENGINES - commit_failures
+        if expect_error:
             continue
-        for layered, damping in ((0, None), (1, None), (0, 7), (1, 3)):
-            if lib.ajk_dpi_load_case(path.encode()) != 0:
-                print("FAIL %s does not commit" % name)
-                failed += 1
-                continue
+        # Each variant decodes with another engine count, or with the default
+        # one where its types do not fit that count.
+        for variant, (layered, damping) in enumerate(((0, None), (1, None), (0, 7), (1, 3))):
             decode_word = (dict(writes).get(0x010, 0) & ~(1 << 16)) | layered << 16
             if damping is not None:
                 decode_word = (decode_word & ~0xF00) | damping << 8
+            engines = 1 + variant % MAX_ENGINES
+            if commit(dict(writes + [(0x010, decode_word)]), engines)[0] != 0:
+                engines = DEFAULT_ENGINES
+            lib.ajk_dpi_reset(LANES, 1, 1, engines)
+            lib.ajk_dpi_load_case(path.encode())
             lib.ajk_dpi_reg_write(0x004, 0, 0xF, 1)
             lib.ajk_dpi_reg_write(0x010, decode_word, 0xF, 1)
-            lib.ajk_dpi_commit()
+            if lib.ajk_dpi_commit() != 0:
+                print("FAIL %s does not commit with %d engines" % (name, engines))
+                failed += 1
+                continue
             cfg = Config(writes + [(0x010, decode_word)])
             columns = cfg.cols * cfg.size
             for trial in range(args.errors):
@@ -273,9 +444,9 @@ def main():
                        "post": [lib.ajk_dpi_posterior(c) for c in range(columns)],
                        "osc": [lib.ajk_dpi_osc_count(c) for c in range(columns)],
                        "hard": [int((lib.ajk_dpi_res_beat(1 + c // 64) >> (c % 64)) & 1) for c in range(columns)]}
-                label = "%s %s damping %d error weight %d%s" % (name, "layered" if layered else "flooding",
-                                                               cfg.alpha, weight,
-                                                    " abort at %d" % abort_at if abort_at >= 0 else "")
+                label = "%s %s damping %d, %d engines, error weight %d%s" % (
+                    name, "layered" if layered else "flooding", cfg.alpha, engines, weight,
+                    " abort at %d" % abort_at if abort_at >= 0 else "")
                 bad = [key for key in got if got[key] != expected[key]]
                 if bad:
                     failed += 1

@@ -21,7 +21,8 @@ model-test: $(MODEL_BUILD)/ajk_model_test
 	$< $(CASES_DIR)
 
 # A second implementation in Python decodes every case in both schedules and
-# compares with the C model through the DPI functions.
+# compares with the C model through the DPI functions. It also compares the
+# commit code and the cluster pass table of every case for 1 to 4 engines.
 $(MODEL_BUILD)/libajk_model.so: $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/ajk_dpi.c
 	@mkdir -p $(MODEL_BUILD)
 	$(CC) $(MODEL_CFLAGS) -fPIC -shared $(MODEL_SRCS) $(MODEL_DIR)/ajk_dpi.c -lm -o $@
