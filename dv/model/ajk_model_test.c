@@ -529,6 +529,24 @@ static void test_registers(void) {
   EXPECT_EQ("no cluster types read", data, 0);
   ajk_model_reg_read(&m, 0x000, 1, &data);
   EXPECT_EQ("no cluster id", data, 0xA6B90279u);
+
+  /* Without the cluster engine every row is plain and the pass table is empty */
+  slot_t row0[] = {{0, 0, 0}, {0, 1, 0}, {1, 0, 0}};
+  ajk_model_init(&m, AJK_M_LANES_DEFAULT, 0, 1, 4);
+  ajk_model_reg_write(&m, 0x00C, 3 | 1 << 4 | 1 << 8 | 2 << 12, 0xF, 1);
+  set_row(&m, 0, 3, row0);
+  ajk_model_reg_write(&m, 0x014, 1, 0xF, 1);
+  set_type(&m, 0, 0, 0, 0, 1, 0, 1, 16, 16);
+  EXPECT_EQ("no cluster commit", commit(&m), 0);
+  EXPECT_EQ("no cluster passes", ajk_model_derived(&m.cfg, 121, AJK_DER_CPASS_COUNT, 0), 0);
+  EXPECT_EQ("no cluster pass type", ajk_model_derived(&m.cfg, 121, AJK_DER_CPASS_TYPE, 0), -1);
+  EXPECT_EQ("no cluster engines", m.cfg.engines, 1);
+
+  /* Engine counts outside 1 to 4 */
+  ajk_model_init(&m, AJK_M_LANES_DEFAULT, 1, 1, 0);
+  EXPECT_EQ("engines 0 taken as 1", m.engines, 1);
+  ajk_model_init(&m, AJK_M_LANES_DEFAULT, 1, 1, 7);
+  EXPECT_EQ("engines 7 taken as 4", m.engines, 4);
 }
 
 /* DECODE */
@@ -696,7 +714,7 @@ static int load_case(const ajk_case_t *c, int engines, int layered, ajk_model_t 
   return ajk_model_commit(m);
 }
 
-/* GROUPING AND STORAGE, recomputed from the registers */
+/* GROUPING AND STORAGE FROM THE REGISTERS */
 
 typedef struct {
   int count;
