@@ -64,7 +64,6 @@ coverage: coverage-build
 	    missing="$$missing $$run"; fi; done; \
 	if [ -n "$$missing" ]; then echo "coverage: not in $(COV_TEST_LIST):$$missing"; exit 1; fi
 	@rm -rf $(COV_RUN_DIR)
-	@mkdir -p $(addprefix $(COV_RUN_DIR)/,$(COV_BUILDS))
 	@$(MAKE) --no-print-directory -f dv/coverage/coverage.mk BUILD=$(BUILD) -k -j$(JOBS) \
 	  $(addprefix $(COV_RUN_DIR)/,$(addsuffix .status,$(COV_RUNS))) || true
 	@python3 dv/coverage/coverage_report.py --runs $(COV_RUN_DIR) --tests $(COV_TEST_LIST) \
@@ -87,6 +86,7 @@ $(COV_BUILD)/obj_%/Vtb: $(COV_SOURCES)
 # memory cap stops a run that grows without bound before it starves the machine.
 .SECONDEXPANSION:
 $(COV_RUN_DIR)/%.status: $$(COV_BUILD)/obj_$$(call cov_build,$$*)/Vtb
+	@mkdir -p $(@D)
 	@ulimit -v $(COV_MEMORY_KB); timeout $(COV_TIMEOUT) $< +TEST=$(call cov_test,$*) \
 	  +verilator+seed+$(call cov_seed,$*) +verilator+rand+reset+2 +verilator+error+limit+100 \
 	  +verilator+coverage+file+$(COV_RUN_DIR)/$*.dat \

@@ -214,20 +214,21 @@ class ajk_coverage;
   endfunction
 
   // MONITOR
-  int abort_requests[int];  // by job id, requests written while the job was the oldest
+  int abort_requests[int];  // by job id, requests written while the job was in the core
   int outcomes_seen;
 
-  // Classifies a CTRL write with ABORT set against the jobs that have no result yet. A request
-  // for the oldest job is judged when its result arrives.
-  function void abort_written(bit [7:0] tag);
+  // Classifies a CTRL write with ABORT set against the jobs that have no result yet. A job has
+  // left the input buffer when it is the oldest, or the second oldest while the result of the
+  // oldest is offered. A request for a job in the core is judged when its result arrives.
+  function void abort_written(bit [7:0] tag, bit result_offered);
     int position = -1;
     foreach (env.sb.res_queue[n]) begin
       if (position < 0 && env.sb.res_queue[n].tag == tag) position = n;
     end
     if (position < 0) sample_abort(0);
-    else if (position > 0) sample_abort(1);
-    else if (env.sb.res_queue[0].packet_error == AJK_JOB_OK) begin
-      int id = env.sb.res_queue[0].id;
+    else if (position > 1 || (position == 1 && !result_offered)) sample_abort(1);
+    else if (env.sb.res_queue[position].packet_error == AJK_JOB_OK) begin
+      int id = env.sb.res_queue[position].id;
       abort_requests[id] = abort_requests.exists(id) ? abort_requests[id] + 1 : 1;
     end
   endfunction
@@ -313,8 +314,8 @@ class ajk_coverage;
         if (!input_full) sample_stream(3);
         input_full = 1;
       end else input_full = 0;
+      if (env.synd.vif.tvalid && !mid_packet && last_beat) sample_stream(2);
       if (env.synd.vif.tvalid && env.synd.vif.tready) begin
-        if (!mid_packet && last_beat) sample_stream(2);
         mid_packet = !env.synd.vif.tlast;
         last_beat  = env.synd.vif.tlast;
       end else last_beat = 0;
@@ -331,7 +332,7 @@ class ajk_coverage;
       if (env.axil.vif.bvalid && env.axil.vif.bready) begin
         if (have_addr && have_data && write_addr == AJK_REG_CTRL &&
             write_data[AJK_CTRL_ABORT] && env.axil.vif.bresp == 0)
-          abort_written(write_data[AJK_CTRL_ATAG_LSB+:8]);
+          abort_written(write_data[AJK_CTRL_ATAG_LSB+:8], env.res_mon.vif.tvalid);
         have_addr = 0;
         have_data = 0;
       end
