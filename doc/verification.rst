@@ -1,0 +1,342 @@
+Verification
+============
+
+We verify Ajka-GBP at its ports. The top-level testbench (``dv/tb``) writes
+the registers through an AXI4-Lite model, streams syndromes and takes the
+results and soft records with random backpressure. Its scoreboard pairs every
+accepted packet with its result and soft record, in order and by tag, and
+compares both bit for bit with the fixed-point C model, which is called over
+DPI. Expected values come from that model and from the testbench's own reading
+of the commit rules, never from the design. A port checker asserts the AXI
+rules on every cycle, the bound checkers of ``rtl/checkers`` assert the
+invariants inside the units, and a cycle watchdog ends a test that hangs.
+Every test starts the design from a random state.
+
+The tests are the rows of ``dv/tests/tests.list``. Each row names a test, a
+seed and the builds it runs on, and ``make test`` runs every row in the
+simulator. The same testbench compiles in Verilator for ``make coverage``,
+which measures line and branch coverage of the RTL and the covergroups of
+``dv/tb/ajk_coverage.svh``.
+
+Cover points
+------------
+
+The covergroups sample what the environment already sees. A configuration
+is sampled when its commit succeeds, a job outcome when the scoreboard has
+checked the result, and stream conditions from the port signals each cycle.
+Cover points below are written ``group.point.bin``.
+
+==================  =========================================================
+group               samples
+==================  =========================================================
+``cg_config``       lift class (``lift_one``, ``fold_one``, ``fold_two``,
+                    ``lift_max``), largest row weight, block rows, types in
+                    the fullest pass, an idle engine, one or several cluster
+                    passes, cross-row and self-mirror types, schedule,
+                    damping, iteration cap, and schedule crossed with plain or
+                    cluster codes
+``cg_outcome``      converged at 0 iterations, converged early, converged at
+                    the cap, residual after the cap, aborted, short and long
+                    packets, and for an aborted job the check that ended it
+``cg_abort``        every ``CTRL`` write with ``ABORT`` set: wrong tag, a job
+                    still in the input buffer, and for a job in the core
+                    whether it ended aborted, converged or neither (a late
+                    request), and a second request for one job
+``cg_stream``       result or soft stream held while a later job is in the
+                    block, back-to-back packets, a first beat held while
+                    enabled, a reset with a job in the block, in the middle of
+                    a packet or with a result held, and a write, a read or a
+                    syndrome beat in the first cycle after reset
+==================  =========================================================
+
+Types per pass are computed in the testbench from the committed
+configuration and the build's ``CLU_ENGINES`` with the commit's grouping
+rule: in flooding a type joins the open pass when it names the same two rows
+and the pass has fewer than ``CLU_ENGINES`` types, and in layered every type
+is a pass of its own. The testbench takes ``CLU_ENGINES`` from the plusarg
+``+CLU_ENGINES=n`` and assumes 3, the parameter's default, without it. A
+build with another engine count must pass the plusarg.
+
+The abort bins are judged from the ports. A job has left the input buffer
+when it is the oldest job without a result, or the second oldest while the
+result of the oldest is offered. A request for a job that has not left the
+buffer counts as ``job_buffered``. A request for a job that has left it is
+judged by the job's result: aborted (``taken``), converged
+(``converged_after_request``) or neither (``late``, which the abort rules
+allow only after the job's final check).
+
+Features and rules
+------------------
+
+Every row names the tests that exercise the feature or rule and the cover
+points that sample it. "Scoreboard" means the check runs on every result of
+every test. A test runs on every build its row names.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - feature or rule
+     - tests
+     - cover points
+   * - ``CLUSTER_ENABLE`` = 0 (plain BP, ``TYPES``, ``TYPE`` and ``WEIGHT``
+       read 0 and ignore writes)
+     - every row on the ``no_cluster`` build, ``reg_access``,
+       ``decode_random_codes`` (third seed)
+     - ``cg_config.cp_types.plain``
+   * - ``SOFT_OUTPUT_ENABLE`` = 0 (no soft stream)
+     - every row on the ``no_soft`` build, port checker (soft valid stays 0)
+     - none
+   * - ``LANES``
+     - only 121 is simulated. Smaller values are used by the proofs alone.
+     - none
+   * - AXI4-Stream masters hold data while valid and not ready, and never
+       drop valid
+     - port checker, every test
+     - ``cg_stream.cp_event.result_held_next_job``,
+       ``soft_held_next_job``
+   * - register slave answers every request exactly once, one at a time
+     - port checker, every test
+     - none
+   * - reset clears every register and job, no port ready while in reset
+     - ``reg_access`` (reset values), ``reset_traffic``, ``stress``, port
+       checker
+     - ``cg_stream.cp_event.reset_job_in_block``, ``reset_result_held``
+   * - a transfer in the first cycle after reset is handled
+     - ``reset_traffic``, ``stress``
+     - ``cg_stream.cp_event.write_first_cycle``, ``read_first_cycle``,
+       ``syndrome_first_cycle``
+   * - a packet partly received at reset is lost
+     - ``reset_traffic``, ``stress``
+     - ``cg_stream.cp_event.reset_mid_packet``
+   * - register map, reset values, unused bits
+     - ``reg_access``
+     - none
+   * - SLVERR for a bad ``WSTRB``, an unmapped offset and writes to ``ID``
+       or ``STATUS``
+     - ``reg_access``
+     - none
+   * - CFG writes refused while enabled or not idle
+     - ``reg_access``
+     - none
+   * - ``CTRL`` always writable, ``ENABLE`` 0 to 1 refused while not idle
+     - ``reg_access``
+     - none
+   * - commit within 2,000 cycles with the response held, ``STATUS`` during
+       and after it
+     - every configuration of every test, ``reg_access``
+     - every ``cg_config`` bin
+   * - ``ENABLE`` written 1 while already 1 does not commit again
+     - ``reg_access``
+     - none
+   * - ``ENABLE`` cleared in the middle of a packet
+     - ``enable_mid_packet``
+     - none
+   * - read and write of one register in flight together, read after write
+     - ``reg_access``
+     - none
+   * - ``PRIOR`` value −512 used as −511
+     - ``cluster_sixteen_saturating``, ``saturating_priors``
+     - none
+   * - ``DAMPING``
+     - ``cluster_weights``, ``stress``
+     - ``cg_config.cp_damping.none``, ``some``, ``max``
+   * - ``ITER_CAP`` = 0 runs the prior check alone
+     - ``zero_syndrome``
+     - ``cg_config.cp_cap.zero``
+   * - commit error codes 1 to 12, checked in order
+     - ``commit_rules``
+     - none
+   * - lift of 1, one-word and two-word folds, the maximum lift
+     - ``lift_one``, ``decode_gross``, ``lift_max``, ``layered_lift_max``
+     - ``cg_config.cp_lift.lift_one``, ``fold_one``, ``fold_two``,
+       ``lift_max``
+   * - row weights and block rows
+     - ``decode_random_codes``, ``random_cluster_codes``,
+       ``cluster_twelve_types``, ``cluster_sixteen_saturating``
+     - ``cg_config.cp_row_weight.*``, ``cg_config.cp_block_rows.*``
+   * - cluster types, cross-row and self-mirror types
+     - ``cluster_one_type``, ``cluster_overlapping``,
+       ``cluster_cross_row``, ``cluster_self_mirror``,
+       ``cluster_weights``, ``random_cluster_codes``
+     - ``cg_config.cp_cross_row.yes``, ``cp_self_mirror.yes``,
+       ``cp_pass_types.*``
+   * - layered schedule
+     - ``layered_cross_row``, ``layered_lift_max``, ``layered_plain_9x9``
+     - ``cg_config.x_schedule.*``
+   * - syndrome packet of ``ceil(rows / 64)`` beats, tag from the first beat
+     - scoreboard
+     - ``cg_stream.cp_event.back_to_back_jobs``
+   * - short and long packets get an empty result and soft record, in order
+     - ``packet_errors``, ``stress``
+     - ``cg_outcome.cp_outcome.short_packet``, ``long_packet``
+   * - input buffer holds one job, ``tready`` low until it is free
+     - ``throughput``, ``output_backpressure``
+     - ``cg_stream.cp_event.input_full``
+   * - status beat fields, ``CONVERGED`` exactly when ``RESIDUAL`` is 0,
+       correction bits past the last column are 0
+     - scoreboard
+     - ``cg_outcome.cp_outcome.*``
+   * - a zero syndrome finishes in zero iterations
+     - ``zero_syndrome``
+     - ``cg_outcome.cp_outcome.converged_zero``
+   * - early stop and the iteration cap
+     - every decode test, ``rank_deficient``
+     - ``cg_outcome.cp_outcome.converged_early``, ``converged_at_cap``,
+       ``residual_after_cap``
+   * - soft record fields, oscillation counts
+     - scoreboard on the ``default`` and ``no_cluster`` builds
+     - none
+   * - result and soft streams with independent backpressure, next job
+       decodes while the outputs are held
+     - ``output_backpressure``, ``abort_result_waiting``,
+       ``reconfig_soft_waiting``
+     - ``cg_stream.cp_event.result_held_next_job``, ``soft_held_next_job``
+   * - one result per packet, in order, with its tag
+     - scoreboard
+     - none
+   * - abort at the prior check, in an iteration, in layered, at the cap
+     - ``abort_before_first``, ``abort_mid_iteration``, ``abort_in_check``,
+       ``abort_layered``
+     - ``cg_outcome.cp_abort_point.prior_check``, ``flooding_iteration``,
+       ``layered_iteration``, ``cap_check``
+   * - abort with a result waiting or the next job buffered
+     - ``abort_result_waiting``, ``abort_next_buffered``
+     - ``cg_abort.cp_abort.taken``, ``job_buffered``
+   * - abort for a tag not in the core, after the final check
+     - ``abort_wrong_tag``, ``abort_after_final``
+     - ``cg_abort.cp_abort.wrong_tag``, ``late``
+   * - abort and convergence at the same check
+     - ``abort_in_check``
+     - ``cg_abort.cp_abort.converged_after_request``
+   * - second abort for a job with one pending
+     - ``abort_mid_iteration``
+     - ``cg_abort.cp_abort.second_request``
+   * - messages never wrap, posteriors never saturate
+     - bound checkers, ``saturating_priors``,
+       ``cluster_sixteen_saturating``
+     - none
+
+Cluster engines
+~~~~~~~~~~~~~~~
+
+The tests for the cluster engines are being written together with the
+engines. Until a row below names its tests, nothing in this plan covers that
+feature.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - feature
+     - tests
+     - cover points
+   * - grouping of the types of one row pair into flooding passes
+     - **to be filled in at integration**
+     - ``cg_config.cp_pass_types.*``, ``cp_pass_count.*``
+   * - an engine idle in a pass (its planes masked)
+     - **to be filled in at integration**
+     - ``cg_config.cp_engine_idle.idle``
+   * - results independent of ``CLU_ENGINES`` (1, 3 and 4, both
+       schedules)
+     - **to be filled in at integration**
+     - none (compared across builds)
+   * - four-type code, two passes with three engines and one with four
+     - **to be filled in at integration**
+     - none
+   * - ``ID.CLU_ENGINES``
+     - **to be filled in at integration**
+     - none
+
+Design review findings
+----------------------
+
+Finding n of the first review is written 1.n here, and of the second review 2.n.
+
+=======  ==============================  ==========================================
+finding  tests                           cover points
+=======  ==============================  ==========================================
+1.1      ``layered_cross_row``,          ``cg_config.x_schedule.layered_x_cluster``,
+         ``layered_lift_max``,           ``layered_x_plain``
+         ``layered_plain_9x9``
+1.2      ``commit_rules``                none
+1.3      ``abort_before_first``,         ``cg_outcome.cp_abort_point.*``
+         ``abort_mid_iteration``,
+         ``abort_in_check``,
+         ``abort_layered``,
+         ``abort_result_waiting``,
+         ``abort_next_buffered``
+1.4      ``enable_mid_packet``           none
+1.5      ``cluster_twelve_types``        ``cg_config.cp_pass_count.several``
+1.6      ``cluster_sixteen_saturating``  none
+1.7      every decode test               none
+1.8      ``reg_access``                  none
+1.9      ``reconfig_soft_waiting``       ``cg_stream.cp_event.soft_held_next_job``
+1.10     ``commit_rules``,               ``cg_config.cp_self_mirror.yes``
+         ``cluster_self_mirror``
+1.11     ``layered_plain_9x9``,          ``cg_config.cp_lift.fold_one``
+         ``commit_rules``
+1.12     ``latency``                     none
+2.1      ``cluster_self_mirror``         ``cg_config.cp_self_mirror.yes``
+2.2      ``latency_two_types`` (a known  none
+         issue)
+2.3      ``lift_max``, ``commit_rules``  ``cg_config.cp_lift.lift_max``,
+                                         ``fold_two``
+2.4      ``abort_wrong_tag``,            ``cg_abort.cp_abort.wrong_tag``, ``late``
+         ``abort_after_final``
+=======  ==============================  ==========================================
+
+Coverage run
+------------
+
+``make coverage`` compiles the testbench in Verilator for each shipped build
+(``default``, ``no_cluster`` and ``no_soft``), runs the tests below and
+merges every run's data. Line and branch coverage of ``rtl/*.v`` must be at
+least 90%, and every covergroup bin must be hit or carry an exclusion with
+its reason in ``dv/coverage/exclusions.txt``. A run that fails (other than a
+listed known issue), a missing data file, an unparsed line of a data file or
+of the merged report, and an exclusion that matches no line, names no bin or
+was hit each fail the target.
+
+===============  ==============================================================
+build            tests
+===============  ==============================================================
+``default``      every row of the test list that names the build
+``no_cluster``   ``reg_access``, ``commit_rules``, ``decode_random_codes``
+                 (third seed), ``layered_plain_9x9``, ``abort_in_check``,
+                 ``packet_errors``, ``stress``
+``no_soft``      ``reg_access``, ``output_backpressure``,
+                 ``reconfig_soft_waiting``, ``abort_result_waiting``,
+                 ``cluster_one_type``, ``packet_errors``, ``stress`` (third
+                 seed)
+===============  ==============================================================
+
+The two smaller builds run the tests that reach what differs in them: the
+register image without cluster types and plain rows only, and the output
+buffers without a soft stream. The three Verilator builds run side by side,
+because the compile of one keeps only about two cores busy.
+
+Accuracy run
+------------
+
+``make accuracy`` runs outside CI. It decodes 10,000 trials at each of four
+error rates (0.001, 0.002, 0.004 and 0.008) on three codes: the gross code,
+the one-type cluster code and the two-type code (12 × 6, A = 1 + x + x²,
+B = 1 + y + y², with the identity syndrome column). Every trial runs on the
+default build, where the RTL must equal the fixed-point model and the failure
+count must stay within 10% plus 3 of the double-precision model, and on the
+build without the cluster engine, where the RTL gives the plain-BP column and
+must equal the fixed-point model of that build. The model's own plain figure
+is printed beside it.
+
+Known gaps
+----------
+
+- The features of the cluster engines above have no tests yet.
+- Only ``LANES`` = 121 is simulated.
+- The abort bins infer from the ports where a job was. A request in the
+  few cycles between the core taking a job and the previous result being
+  offered can be counted as ``job_buffered``, and one that reaches the
+  oldest job before the core takes it counts as ``late``.
+- Cover properties of the bound checkers are printed by ``make coverage``
+  but are not part of this plan.
