@@ -107,55 +107,63 @@ for number, line in enumerate(args.exclude.read_text().splitlines(), 1):
         continue
     excluded[path].update(range(hits[0], block_end(code, hits[0]) + 1))
 
-# LINES AND BRANCHES
-# A line can hold several branch points of one name, so each is keyed by its place among them.
-INFO_SKIP = ("TN:", "FN:", "FNDA:", "FNF:", "FNH:", "LF:", "LH:", "BRF:", "BRH:")
+# LINES
+# The builds and instances of a module share its source lines, so a line counts as hit when any
+# of them reaches it.
+INFO_SKIP = ("TN:", "FN:", "FNDA:", "FNF:", "FNH:", "LF:", "LH:", "BRF:", "BRH:", "BRDA:")
 lines = defaultdict(dict)
-branches = defaultdict(dict)
 current = None
 inside = False
-ordinal = defaultdict(int)
 for number, record in enumerate(info.read_text().splitlines(), 1):
     if record.startswith("SF:"):
         match = re.search(r"(rtl/[^/]+\.v)$", record[3:])
         current = match.group(1) if match else None
         inside = True
-        ordinal = defaultdict(int)
         continue
     if record == "end_of_record":
         inside = False
         continue
     if record.startswith(INFO_SKIP) and (inside or record.startswith("TN:")):
         continue
-    if not inside or not record.startswith(("DA:", "BRDA:")):
+    fields = record[3:].split(",")
+    if not inside or not record.startswith("DA:") or len(fields) < 2 or \
+            not fields[0].isdigit() or not fields[1].isdigit():
         problems.append("%s line %d not parsed: %s" % (info, number, record[:60]))
         continue
     if current is None:
         continue
-    if record.startswith("DA:"):
-        fields = record[3:].split(",")
-        number_text, count = fields[0], fields[1] if len(fields) > 1 else ""
-        if not number_text.isdigit() or not count.isdigit():
-            problems.append("%s line %d not parsed: %s" % (info, number, record[:60]))
-            continue
-        source_line = int(number_text)
-        if source_line not in excluded[current]:
-            lines[current][source_line] = max(lines[current].get(source_line, 0), int(count))
-        elif int(count) > 0:
-            problems.append("excluded line %s:%d was reached" % (current, source_line))
-    else:
-        fields = record[5:].split(",")
-        if len(fields) != 4 or not fields[0].isdigit() or not (fields[3].isdigit() or fields[3] == "-"):
-            problems.append("%s line %d not parsed: %s" % (info, number, record[:60]))
-            continue
-        source_line = int(fields[0])
-        if source_line in excluded[current]:
-            continue
-        name = (source_line, fields[1], fields[2])
-        key = name + (ordinal[name],)
-        ordinal[name] += 1
-        hit = 0 if fields[3] == "-" else int(fields[3])
-        branches[current][key] = max(branches[current].get(key, 0), hit)
+    source_line, count = int(fields[0]), int(fields[1])
+    if source_line not in excluded[current]:
+        lines[current][source_line] = max(lines[current].get(source_line, 0), count)
+    elif count > 0:
+        problems.append("excluded line %s:%d was reached" % (current, source_line))
+
+
+def point_keys(record):
+    match = POINT.match(record)
+    if not match:
+        return None, 0
+    keys = dict(field.split("\x02", 1) for field in match.group(1).split("\x01")[1:]
+                if "\x02" in field)
+    return keys, int(match.group(2))
+
+
+# BRANCHES
+# Every block and arm point of the line and branch pages is a branch, as in the LCOV report. A
+# point is its file, line, column, kind and arm, whichever build or instance reached it.
+branches = defaultdict(dict)
+for record in merged.read_text(errors="replace").splitlines():
+    keys, count = point_keys(record)
+    if keys is None or not keys.get("page", "").startswith(("v_line/", "v_branch/")):
+        continue
+    match = re.search(r"(rtl/[^/]+\.v)$", keys.get("f", ""))
+    if not match or not keys.get("l", "").isdigit():
+        continue
+    path, source_line = match.group(1), int(keys["l"])
+    if source_line in excluded[path]:
+        continue
+    key = (source_line, keys.get("n", ""), keys.get("t", ""), keys.get("o", ""))
+    branches[path][key] = max(branches[path].get(key, 0), count)
 
 rtl_files = sorted(str(path) for path in Path("rtl").glob("*.v"))
 notes = ["%s holds no coverage points" % path for path in rtl_files
@@ -199,19 +207,18 @@ for note in notes:
 cover_properties = defaultdict(int)
 bins = defaultdict(int)
 for record in merged.read_text(errors="replace").splitlines():
-    match = POINT.match(record)
-    if not match:
+    keys, count = point_keys(record)
+    if keys is None:
         continue
-    keys = dict(field.split("\x02", 1) for field in match.group(1).split("\x01")[1:] if "\x02" in field)
     page = keys.get("page", "")
     if page.startswith("v_user"):
         name = "%s:%s" % (keys.get("f", "?"), keys.get("l", "?"))
-        cover_properties[name] = max(cover_properties[name], int(match.group(2)))
+        cover_properties[name] = max(cover_properties[name], count)
     elif page.startswith("v_covergroup"):
         if keys.get("bin_type") in ("illegal", "ignore"):
             continue
         name = re.sub(r"^__vlAnonCG_", "", keys.get("h", "?"))
-        bins[name] += int(match.group(2))
+        bins[name] += count
 
 # Cover properties of the checkers are reported, and the test plan does not rely on them.
 unhit = sorted(name for name, count in cover_properties.items() if count == 0)
