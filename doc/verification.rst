@@ -43,7 +43,8 @@ group               samples
                     whether it ended aborted, converged or neither (a late
                     request), and a second request for one job
 ``cg_stream``       result or soft stream held while a later job is in the
-                    block, back-to-back packets, a first beat held while
+                    block, a first beat offered in the cycle after the last
+                    beat of the previous packet, a first beat held while
                     enabled, a reset with a job in the block, in the middle of
                     a packet or with a result held, and a write, a read or a
                     syndrome beat in the first cycle after reset
@@ -332,7 +333,15 @@ is printed beside it.
 Known gaps
 ----------
 
-- The features of the cluster engines above have no tests yet.
+- The features of the cluster engines above have no tests yet. Until a code
+  fills every engine of every pass (the three-type code with three engines),
+  ``cg_config.cp_engine_idle.all_busy`` is not hit and ``make coverage``
+  fails on it.
+- No test aims a reset between two beats of a syndrome packet or at a result
+  held by backpressure, and the random resets of ``reset_traffic`` and
+  ``stress`` have not landed there, so ``cg_stream.cp_event.reset_mid_packet``
+  and ``reset_result_held`` are excluded with that reason.
+- ``make coverage`` has not been run on the RTL with the cluster engines.
 - Only ``LANES`` = 121 is simulated.
 - The abort bins infer from the ports where a job was. A request in the
   few cycles between the core taking a job and the previous result being
