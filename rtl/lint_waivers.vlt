@@ -11,3 +11,9 @@ lint_off -rule SYNCASYNCNET -file "*rtl/ajk_reset_sync.v"
 // plane have no reader in the build that leaves the engine out.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ajk_top.v" -match "*cfg_type_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ajk_top.v" -match "*msg_beat_old1*"
+
+// Engines past the first have fewer than 256 edge entries and take only the
+// low bits of their entry fields. Commit keeps every entry below the engine's
+// depth, and the message unit's checker asserts it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ajk_msg.v" -match "*'seq_rd_entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ajk_msg.v" -match "*'vnu_wr_entry'*"
