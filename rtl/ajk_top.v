@@ -3,7 +3,8 @@
 module ajk_top #(
     parameter integer LANES              = 121,
     parameter integer CLUSTER_ENABLE     = 1,
-    parameter integer SOFT_OUTPUT_ENABLE = 1
+    parameter integer SOFT_OUTPUT_ENABLE = 1,
+    parameter integer CLU_ENGINES        = 3
 ) (
     input  wire        clk,
     input  wire        rst_n,
@@ -57,6 +58,10 @@ module ajk_top #(
     localparam integer SNAP_BITS = AJK_POST_WORDS * LANES;
     localparam integer OSC_BITS  = AJK_POST_WORDS * LANES * AJK_OSC_W;
     localparam integer SOFT_BITS = AJK_MAX_COLUMNS * AJK_SOFT_COL_W;
+    localparam integer ENGINES   = (CLUSTER_ENABLE != 0) ? CLU_ENGINES : 1;
+    localparam integer PLANES    = (CLUSTER_ENABLE != 0) ? 2 * CLU_ENGINES : 1;
+    localparam integer MSG_W     = LANES * AJK_LLR_W;
+    localparam integer CPASSES   = AJK_MAX_CPASSES;
 
     // RESET
     wire core_rst_n;
@@ -106,6 +111,12 @@ module ajk_top #(
     wire [15:0]                  cfg_type_xchg_word_off;
     wire [16*7-1:0]              cfg_type_xchg_group_rot;
     wire [16*4-1:0]              cfg_type_xchg_lane_rot;
+    wire [4:0]                   cfg_cpass_count;
+    wire [CPASSES*2-1:0]         cfg_cpass_row1;
+    wire [CPASSES*2-1:0]         cfg_cpass_row2;
+    wire [CPASSES*ENGINES-1:0]   cfg_cpass_engine_en;
+    wire [CPASSES*ENGINES*4-1:0] cfg_cpass_type;
+    wire [CPASSES*ENGINES*8-1:0] cfg_cpass_entry;
 
     // JOB HANDOFF
     wire                         host_job_valid;
@@ -120,7 +131,8 @@ module ajk_top #(
     // READ BEATS
     wire                         seq_rd_valid;
     wire [2:0]                   seq_rd_post_word;
-    wire [7:0]                   seq_rd_entry;
+    wire [ENGINES*8-1:0]         seq_rd_entry;
+    wire [ENGINES-1:0]           seq_rd_engine_en;
     wire [6:0]                   seq_rd_group_rot;
     wire [3:0]                   seq_rd_lane_rot;
     wire                         seq_rd_first_iter;
@@ -131,8 +143,7 @@ module ajk_top #(
 
     wire                         msg_beat_valid;
     wire [LANES*AJK_POST_W-1:0]  msg_beat_post;
-    wire [LANES*AJK_LLR_W-1:0]   msg_beat_old0;
-    wire [LANES*AJK_LLR_W-1:0]   msg_beat_old1;
+    wire [PLANES*MSG_W-1:0]      msg_beat_old;
     wire [AJK_BEAT_TAG_W-1:0]    msg_beat_tag;
     wire [LANES-1:0]             msg_beat_syndrome;
 
@@ -147,14 +158,11 @@ module ajk_top #(
     wire                         cnu_em_pass_last;
 
     wire                         clu_em_valid;
-    wire [LANES*AJK_LLR_W-1:0]   clu_em_new0;
-    wire [LANES*AJK_LLR_W-1:0]   clu_em_new1;
-    wire [LANES*AJK_LLR_W-1:0]   clu_em_old0;
-    wire [LANES*AJK_LLR_W-1:0]   clu_em_old1;
-    wire [1:0]                   clu_em_plane_en;
-    wire [5:0]                   clu_em_weight0;
-    wire [5:0]                   clu_em_weight1;
-    wire [7:0]                   clu_em_entry;
+    wire [PLANES*MSG_W-1:0]      clu_em_new;
+    wire [PLANES*MSG_W-1:0]      clu_em_old;
+    wire [PLANES-1:0]            clu_em_plane_en;
+    wire [PLANES*6-1:0]          clu_em_weight;
+    wire [ENGINES*8-1:0]         clu_em_entry;
     wire [2:0]                   clu_em_post_word;
     wire [6:0]                   clu_em_group_rot;
     wire [3:0]                   clu_em_lane_rot;
@@ -197,10 +205,9 @@ module ajk_top #(
 
     // MESSAGE MEMORY WRITE PATH
     wire                         vnu_wr_valid;
-    wire [7:0]                   vnu_wr_entry;
-    wire [1:0]                   vnu_wr_plane_en;
-    wire [LANES*AJK_LLR_W-1:0]   vnu_wr_msg0;
-    wire [LANES*AJK_LLR_W-1:0]   vnu_wr_msg1;
+    wire [ENGINES*8-1:0]         vnu_wr_entry;
+    wire [PLANES-1:0]            vnu_wr_plane_en;
+    wire [PLANES*MSG_W-1:0]      vnu_wr_msg;
     wire                         vnu_sum_valid;
     wire [LANES*AJK_DELTA_W-1:0] vnu_sum_delta;
     wire [6:0]                   vnu_sum_group_rot;
@@ -211,7 +218,8 @@ module ajk_top #(
     ajk_host #(
         .LANES             (LANES),
         .CLUSTER_ENABLE    (CLUSTER_ENABLE),
-        .SOFT_OUTPUT_ENABLE(SOFT_OUTPUT_ENABLE)
+        .SOFT_OUTPUT_ENABLE(SOFT_OUTPUT_ENABLE),
+        .CLU_ENGINES       (CLU_ENGINES)
     ) u_host (
         .clk                    (clk),
         .rst_n                  (core_rst_n),
@@ -282,6 +290,12 @@ module ajk_top #(
         .cfg_type_xchg_word_off (cfg_type_xchg_word_off),
         .cfg_type_xchg_group_rot(cfg_type_xchg_group_rot),
         .cfg_type_xchg_lane_rot (cfg_type_xchg_lane_rot),
+        .cfg_cpass_count        (cfg_cpass_count),
+        .cfg_cpass_row1         (cfg_cpass_row1),
+        .cfg_cpass_row2         (cfg_cpass_row2),
+        .cfg_cpass_engine_en    (cfg_cpass_engine_en),
+        .cfg_cpass_type         (cfg_cpass_type),
+        .cfg_cpass_entry        (cfg_cpass_entry),
         .host_job_valid         (host_job_valid),
         .host_job_tag           (host_job_tag),
         .host_job_error         (host_job_error),
@@ -304,70 +318,79 @@ module ajk_top #(
     ajk_seq #(
         .LANES             (LANES),
         .CLUSTER_ENABLE    (CLUSTER_ENABLE),
-        .SOFT_OUTPUT_ENABLE(SOFT_OUTPUT_ENABLE)
+        .SOFT_OUTPUT_ENABLE(SOFT_OUTPUT_ENABLE),
+        .CLU_ENGINES       (CLU_ENGINES)
     ) u_seq (
-        .clk               (clk),
-        .rst_n             (core_rst_n),
-        .cfg_lift_m        (cfg_lift_m),
-        .cfg_fold2         (cfg_fold2),
-        .cfg_lane_count    (cfg_lane_count),
-        .cfg_rows          (cfg_rows),
-        .cfg_iter_cap      (cfg_iter_cap),
-        .cfg_layered       (cfg_layered),
-        .cfg_row_weight    (cfg_row_weight),
-        .cfg_row_plain     (cfg_row_plain),
-        .cfg_slot_bcol     (cfg_slot_bcol),
-        .cfg_slot_word_off (cfg_slot_word_off),
-        .cfg_slot_group_rot(cfg_slot_group_rot),
-        .cfg_slot_lane_rot (cfg_slot_lane_rot),
-        .cfg_type_count    (cfg_type_count),
-        .cfg_type_row1     (cfg_type_row1),
-        .cfg_type_row2     (cfg_type_row2),
-        .host_job_valid    (host_job_valid),
-        .host_job_tag      (host_job_tag),
-        .host_job_error    (host_job_error),
-        .host_job_syndrome (host_job_syndrome),
-        .seq_job_take      (seq_job_take),
-        .seq_busy          (seq_busy),
-        .host_abort_valid  (host_abort_valid),
-        .host_abort_tag    (host_abort_tag),
-        .seq_rd_valid      (seq_rd_valid),
-        .seq_rd_post_word  (seq_rd_post_word),
-        .seq_rd_entry      (seq_rd_entry),
-        .seq_rd_group_rot  (seq_rd_group_rot),
-        .seq_rd_lane_rot   (seq_rd_lane_rot),
-        .seq_rd_first_iter (seq_rd_first_iter),
-        .seq_rd_tag        (seq_rd_tag),
-        .seq_rd_syndrome   (seq_rd_syndrome),
-        .seq_bank          (seq_bank),
-        .seq_job_start     (seq_job_start),
-        .seq_flood_swap    (seq_flood_swap),
-        .seq_layer_end     (seq_layer_end),
-        .seq_snapshot      (seq_snapshot),
-        .vnu_acc_last      (vnu_acc_last),
-        .vnu_snap          (vnu_snap),
-        .seq_syndrome      (seq_syndrome),
-        .seq_chk_start     (seq_chk_start),
-        .out_chk_done      (out_chk_done),
-        .out_chk_resid     (out_chk_resid),
-        .seq_done_valid    (seq_done_valid),
-        .seq_done_tag      (seq_done_tag),
-        .seq_done_iter     (seq_done_iter),
-        .seq_done_aborted  (seq_done_aborted),
-        .seq_done_error    (seq_done_error),
-        .seq_osc_count     (seq_osc_count),
-        .out_done_ready    (out_done_ready),
-        .out_idle          (out_idle),
-        .msg_idle          (msg_idle),
-        .cnu_idle          (cnu_idle),
-        .clu_idle          (clu_idle),
-        .vnu_idle          (vnu_idle)
+        .clk                (clk),
+        .rst_n              (core_rst_n),
+        .cfg_lift_m         (cfg_lift_m),
+        .cfg_fold2          (cfg_fold2),
+        .cfg_lane_count     (cfg_lane_count),
+        .cfg_rows           (cfg_rows),
+        .cfg_iter_cap       (cfg_iter_cap),
+        .cfg_layered        (cfg_layered),
+        .cfg_row_weight     (cfg_row_weight),
+        .cfg_row_plain      (cfg_row_plain),
+        .cfg_slot_bcol      (cfg_slot_bcol),
+        .cfg_slot_word_off  (cfg_slot_word_off),
+        .cfg_slot_group_rot (cfg_slot_group_rot),
+        .cfg_slot_lane_rot  (cfg_slot_lane_rot),
+        .cfg_type_count     (cfg_type_count),
+        .cfg_type_row1      (cfg_type_row1),
+        .cfg_type_row2      (cfg_type_row2),
+        .cfg_cpass_count    (cfg_cpass_count),
+        .cfg_cpass_row1     (cfg_cpass_row1),
+        .cfg_cpass_row2     (cfg_cpass_row2),
+        .cfg_cpass_engine_en(cfg_cpass_engine_en),
+        .cfg_cpass_type     (cfg_cpass_type),
+        .cfg_cpass_entry    (cfg_cpass_entry),
+        .host_job_valid     (host_job_valid),
+        .host_job_tag       (host_job_tag),
+        .host_job_error     (host_job_error),
+        .host_job_syndrome  (host_job_syndrome),
+        .seq_job_take       (seq_job_take),
+        .seq_busy           (seq_busy),
+        .host_abort_valid   (host_abort_valid),
+        .host_abort_tag     (host_abort_tag),
+        .seq_rd_valid       (seq_rd_valid),
+        .seq_rd_post_word   (seq_rd_post_word),
+        .seq_rd_entry       (seq_rd_entry),
+        .seq_rd_engine_en   (seq_rd_engine_en),
+        .seq_rd_group_rot   (seq_rd_group_rot),
+        .seq_rd_lane_rot    (seq_rd_lane_rot),
+        .seq_rd_first_iter  (seq_rd_first_iter),
+        .seq_rd_tag         (seq_rd_tag),
+        .seq_rd_syndrome    (seq_rd_syndrome),
+        .seq_bank           (seq_bank),
+        .seq_job_start      (seq_job_start),
+        .seq_flood_swap     (seq_flood_swap),
+        .seq_layer_end      (seq_layer_end),
+        .seq_snapshot       (seq_snapshot),
+        .vnu_acc_last       (vnu_acc_last),
+        .vnu_snap           (vnu_snap),
+        .seq_syndrome       (seq_syndrome),
+        .seq_chk_start      (seq_chk_start),
+        .out_chk_done       (out_chk_done),
+        .out_chk_resid      (out_chk_resid),
+        .seq_done_valid     (seq_done_valid),
+        .seq_done_tag       (seq_done_tag),
+        .seq_done_iter      (seq_done_iter),
+        .seq_done_aborted   (seq_done_aborted),
+        .seq_done_error     (seq_done_error),
+        .seq_osc_count      (seq_osc_count),
+        .out_done_ready     (out_done_ready),
+        .out_idle           (out_idle),
+        .msg_idle           (msg_idle),
+        .cnu_idle           (cnu_idle),
+        .clu_idle           (clu_idle),
+        .vnu_idle           (vnu_idle)
     );
 
     // MESSAGE MEMORY AND SHIFTERS
     ajk_msg #(
         .LANES         (LANES),
-        .CLUSTER_ENABLE(CLUSTER_ENABLE)
+        .CLUSTER_ENABLE(CLUSTER_ENABLE),
+        .CLU_ENGINES   (CLU_ENGINES)
     ) u_msg (
         .clk              (clk),
         .rst_n            (core_rst_n),
@@ -376,6 +399,7 @@ module ajk_top #(
         .cfg_lane_j       (cfg_lane_j),
         .seq_rd_valid     (seq_rd_valid),
         .seq_rd_entry     (seq_rd_entry),
+        .seq_rd_engine_en (seq_rd_engine_en),
         .seq_rd_group_rot (seq_rd_group_rot),
         .seq_rd_lane_rot  (seq_rd_lane_rot),
         .seq_rd_first_iter(seq_rd_first_iter),
@@ -385,15 +409,13 @@ module ajk_top #(
         .vnu_rd_post      (vnu_rd_post),
         .msg_beat_valid   (msg_beat_valid),
         .msg_beat_post    (msg_beat_post),
-        .msg_beat_old0    (msg_beat_old0),
-        .msg_beat_old1    (msg_beat_old1),
+        .msg_beat_old     (msg_beat_old),
         .msg_beat_tag     (msg_beat_tag),
         .msg_beat_syndrome(msg_beat_syndrome),
         .vnu_wr_valid     (vnu_wr_valid),
         .vnu_wr_entry     (vnu_wr_entry),
         .vnu_wr_plane_en  (vnu_wr_plane_en),
-        .vnu_wr_msg0      (vnu_wr_msg0),
-        .vnu_wr_msg1      (vnu_wr_msg1),
+        .vnu_wr_msg       (vnu_wr_msg),
         .vnu_sum_valid    (vnu_sum_valid),
         .vnu_sum_delta    (vnu_sum_delta),
         .vnu_sum_group_rot(vnu_sum_group_rot),
@@ -411,7 +433,7 @@ module ajk_top #(
         .rst_n            (core_rst_n),
         .msg_beat_valid   (msg_beat_valid),
         .msg_beat_post    (msg_beat_post),
-        .msg_beat_old0    (msg_beat_old0),
+        .msg_beat_old0    (msg_beat_old[MSG_W-1:0]),
         .msg_beat_tag     (msg_beat_tag),
         .msg_beat_syndrome(msg_beat_syndrome),
         .cnu_em_valid     (cnu_em_valid),
@@ -429,7 +451,8 @@ module ajk_top #(
     generate
         if (CLUSTER_ENABLE != 0) begin : g_cluster
             ajk_clu #(
-                .LANES(LANES)
+                .LANES      (LANES),
+                .CLU_ENGINES(CLU_ENGINES)
             ) u_clu (
                 .clk                    (clk),
                 .rst_n                  (core_rst_n),
@@ -448,20 +471,22 @@ module ajk_top #(
                 .cfg_type_xchg_word_off (cfg_type_xchg_word_off),
                 .cfg_type_xchg_group_rot(cfg_type_xchg_group_rot),
                 .cfg_type_xchg_lane_rot (cfg_type_xchg_lane_rot),
+                .cfg_cpass_count        (cfg_cpass_count),
+                .cfg_cpass_row1         (cfg_cpass_row1),
+                .cfg_cpass_row2         (cfg_cpass_row2),
+                .cfg_cpass_engine_en    (cfg_cpass_engine_en),
+                .cfg_cpass_type         (cfg_cpass_type),
+                .cfg_cpass_entry        (cfg_cpass_entry),
                 .msg_beat_valid         (msg_beat_valid),
                 .msg_beat_post          (msg_beat_post),
-                .msg_beat_old0          (msg_beat_old0),
-                .msg_beat_old1          (msg_beat_old1),
+                .msg_beat_old           (msg_beat_old),
                 .msg_beat_tag           (msg_beat_tag),
                 .msg_beat_syndrome      (msg_beat_syndrome),
                 .clu_em_valid           (clu_em_valid),
-                .clu_em_new0            (clu_em_new0),
-                .clu_em_new1            (clu_em_new1),
-                .clu_em_old0            (clu_em_old0),
-                .clu_em_old1            (clu_em_old1),
+                .clu_em_new             (clu_em_new),
+                .clu_em_old             (clu_em_old),
                 .clu_em_plane_en        (clu_em_plane_en),
-                .clu_em_weight0         (clu_em_weight0),
-                .clu_em_weight1         (clu_em_weight1),
+                .clu_em_weight          (clu_em_weight),
                 .clu_em_entry           (clu_em_entry),
                 .clu_em_post_word       (clu_em_post_word),
                 .clu_em_group_rot       (clu_em_group_rot),
@@ -471,14 +496,11 @@ module ajk_top #(
             );
         end else begin : g_no_cluster
             assign clu_em_valid     = 1'b0;
-            assign clu_em_new0      = {LANES*AJK_LLR_W{1'b0}};
-            assign clu_em_new1      = {LANES*AJK_LLR_W{1'b0}};
-            assign clu_em_old0      = {LANES*AJK_LLR_W{1'b0}};
-            assign clu_em_old1      = {LANES*AJK_LLR_W{1'b0}};
-            assign clu_em_plane_en  = 2'b00;
-            assign clu_em_weight0   = 6'd0;
-            assign clu_em_weight1   = 6'd0;
-            assign clu_em_entry     = 8'd0;
+            assign clu_em_new       = {PLANES*MSG_W{1'b0}};
+            assign clu_em_old       = {PLANES*MSG_W{1'b0}};
+            assign clu_em_plane_en  = {PLANES{1'b0}};
+            assign clu_em_weight    = {PLANES*6{1'b0}};
+            assign clu_em_entry     = {ENGINES*8{1'b0}};
             assign clu_em_post_word = 3'd0;
             assign clu_em_group_rot = 7'd0;
             assign clu_em_lane_rot  = 4'd0;
@@ -490,7 +512,8 @@ module ajk_top #(
     // POSTERIORS
     ajk_vnu #(
         .LANES         (LANES),
-        .CLUSTER_ENABLE(CLUSTER_ENABLE)
+        .CLUSTER_ENABLE(CLUSTER_ENABLE),
+        .CLU_ENGINES   (CLU_ENGINES)
     ) u_vnu (
         .clk              (clk),
         .rst_n            (core_rst_n),
@@ -512,13 +535,10 @@ module ajk_top #(
         .cnu_em_lane_rot  (cnu_em_lane_rot),
         .cnu_em_pass_last (cnu_em_pass_last),
         .clu_em_valid     (clu_em_valid),
-        .clu_em_new0      (clu_em_new0),
-        .clu_em_new1      (clu_em_new1),
-        .clu_em_old0      (clu_em_old0),
-        .clu_em_old1      (clu_em_old1),
+        .clu_em_new       (clu_em_new),
+        .clu_em_old       (clu_em_old),
         .clu_em_plane_en  (clu_em_plane_en),
-        .clu_em_weight0   (clu_em_weight0),
-        .clu_em_weight1   (clu_em_weight1),
+        .clu_em_weight    (clu_em_weight),
         .clu_em_entry     (clu_em_entry),
         .clu_em_post_word (clu_em_post_word),
         .clu_em_group_rot (clu_em_group_rot),
@@ -527,8 +547,7 @@ module ajk_top #(
         .vnu_wr_valid     (vnu_wr_valid),
         .vnu_wr_entry     (vnu_wr_entry),
         .vnu_wr_plane_en  (vnu_wr_plane_en),
-        .vnu_wr_msg0      (vnu_wr_msg0),
-        .vnu_wr_msg1      (vnu_wr_msg1),
+        .vnu_wr_msg       (vnu_wr_msg),
         .vnu_sum_valid    (vnu_sum_valid),
         .vnu_sum_delta    (vnu_sum_delta),
         .vnu_sum_group_rot(vnu_sum_group_rot),
