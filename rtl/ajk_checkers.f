@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/checkers/ajk_beat_checker.sv
 rtl/checkers/ajk_clu_checker.sv
 rtl/checkers/ajk_cnu_checker.sv
 rtl/checkers/ajk_host_checker.sv
