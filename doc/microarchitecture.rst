@@ -248,6 +248,63 @@ swap or layer end sees the state after the pulse. No pulse comes while a beat
 is in the variable unit's last two stages, pulses are at least two cycles
 apart, and ``seq_bank`` never changes while a beat is in flight.
 
+Message unit
+------------
+
+Every engine has its own edge memory of two banks, and a bank holds one
+single-port RAM per plane of the engine. The RAMs are ``LANES``·10 bits wide
+(1,210 bits at 121 lanes). In an iteration bank ``seq_bank`` is only read and
+the other bank only written, so a RAM never sees a read and a write in the
+same cycle. Each plane has its own write enable from ``vnu_wr_plane_en``,
+because the macros have no write mask.
+
+======  =======  =============  ===========================================
+engine  entries  address bits   RAMs
+======  =======  =============  ===========================================
+0       256      8              4, or 2 without the cluster engine
+1       128      7              4
+2       80       7              4
+3       64       6              4
+======  =======  =============  ===========================================
+
+Engine e takes the low address bits of field e of ``seq_rd_entry`` and
+``vnu_wr_entry``, and its upper bits are ignored. The default build has
+12 RAMs and 2,245,760 bits of edge memory, the four-engine build 16 RAMs and
+2,555,520 bits, and the build without the cluster engine 2 RAMs of 256
+entries.
+
+A beat reads the RAMs of engine e only when ``seq_rd_engine_en`` [e] is 1
+and ``seq_rd_first_iter`` is 0. Of those it reads only the planes that hold
+its roles:
+
+- A plain beat reads plane 0.
+- A beat of an R1 word reads both planes of every enabled engine.
+- A beat of an R2 word reads only the c2 plane (2e + 1) of every enabled
+  engine.
+
+Every plane that is not read reaches the check units as 0. A RAM's output is
+undefined in a cycle without a read, so the zero is selected in front of the
+beat register. Note that an R1 word of a cross-row pass still reads the c2
+plane, and that the c2 plane at a pair slot of c2 is never written. The
+cluster unit drops both, because they carry no message of the beat.
+
+The RAM stage registers the beat, the bank and the planes read, and the
+forward shifter rotates ``vnu_rd_post`` in that stage. The beat stage
+registers the planes and the shifted word, which gives ``AJK_MSG_RD_LAT`` = 2.
+The inverse shifter rotates ``vnu_sum_delta`` and registers ``msg_sh_delta``
+one cycle later.
+
+Two rules on the edge memory are asserted by the unit's bound checker:
+
+- Every plane is written at most once an entry in an iteration.
+- The c1 plane of an enabled engine (plane 0 on a plain beat) is never read
+  at an entry that the previous iteration of the same job did not write.
+
+In the layout flow ``ajk_ram_sp`` maps a RAM of 80 or 128 entries onto the
+256-word macro, whose upper rows are never addressed, because one 256-word
+macro is smaller than two 64-word macros. A RAM of 64 entries takes the
+64-word macro.
+
 Sequencer and variable unit
 ---------------------------
 
