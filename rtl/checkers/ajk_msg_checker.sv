@@ -89,7 +89,7 @@ module ajk_msg_checker #(
     assert property (msg_beat_valid |-> $past(seq_rd_valid, AJK_MSG_RD_LAT));
 
     a_first_iter_zero :
-    assert property ((seq_rd_valid && seq_rd_first_iter) |-> ##AJK_MSG_RD_LAT (msg_beat_old == '0));
+    assert property ((seq_rd_valid && seq_rd_first_iter) |-> ##AJK_MSG_RD_LAT !(|msg_beat_old));
 
     a_shift_follows_sum :
     assert property (vnu_sum_valid |=> msg_sh_valid);
@@ -111,7 +111,7 @@ module ajk_msg_checker #(
     if (PLANES > 1) begin : g_plain_planes
         a_plain_one_plane :
         assert property ((seq_rd_valid && rd_plain) |->
-                         ##AJK_MSG_RD_LAT (msg_beat_old[PLANES*MSG_W-1:MSG_W] == '0));
+                         ##AJK_MSG_RD_LAT !(|msg_beat_old[PLANES*MSG_W-1:MSG_W]));
     end
 
     // WRITTEN ENTRIES
@@ -165,10 +165,10 @@ module ajk_msg_checker #(
 
         // entries in range
         a_read_entry_range :
-        assert property (rd_en |-> (rd_entry < ENGINE_DEPTH));
+        assert property (rd_en |-> (int'(rd_entry) < ENGINE_DEPTH));
 
         a_write_entry_range :
-        assert property (wr_en |-> (wr_entry < ENGINE_DEPTH));
+        assert property (wr_en |-> (int'(wr_entry) < ENGINE_DEPTH));
 
         // idle engines
         a_idle_engine_not_read :
