@@ -86,7 +86,12 @@ module ajk_ram_sp #(
 
         end else begin : g_behavioural
             // BEHAVIOURAL ARRAY
-            reg [WIDTH-1:0] mem[0:DEPTH-1];
+            // A depth that is not a power of two is rounded up to the address
+            // range, as the macros are, so that an address past the depth
+            // behaves alike in simulation and in the netlist.
+            localparam integer ROWS = 1 << ADDR_W;
+
+            reg [WIDTH-1:0] mem[0:ROWS-1];
             reg [WIDTH-1:0] rdata_q;
 
             // Read data is driven unknown in every cycle that does not follow a
