@@ -3,7 +3,8 @@
 module ajk_host #(
     parameter integer LANES              = 121,
     parameter integer CLUSTER_ENABLE     = 1,
-    parameter integer SOFT_OUTPUT_ENABLE = 1
+    parameter integer SOFT_OUTPUT_ENABLE = 1,
+    parameter integer CLU_ENGINES        = 3
 ) (
     input  wire                clk,
     input  wire                rst_n,
@@ -84,6 +85,12 @@ module ajk_host #(
     output wire [15:0]          cfg_type_xchg_word_off,
     output wire [16*7-1:0]      cfg_type_xchg_group_rot,
     output wire [16*4-1:0]      cfg_type_xchg_lane_rot,
+    output wire [4:0]           cfg_cpass_count,
+    output wire [16*2-1:0]      cfg_cpass_row1,
+    output wire [16*2-1:0]      cfg_cpass_row2,
+    output wire [16*CLU_ENGINES-1:0]   cfg_cpass_engine_en,
+    output wire [16*CLU_ENGINES*4-1:0] cfg_cpass_type,
+    output wire [16*CLU_ENGINES*8-1:0] cfg_cpass_entry,
 
     // SEQUENCER
     output wire                host_job_valid,
@@ -149,7 +156,8 @@ module ajk_host #(
     ajk_host_regs #(
         .LANES             (LANES),
         .CLUSTER_ENABLE    (CLUSTER_ENABLE),
-        .SOFT_OUTPUT_ENABLE(SOFT_OUTPUT_ENABLE)
+        .SOFT_OUTPUT_ENABLE(SOFT_OUTPUT_ENABLE),
+        .CLU_ENGINES       (CLU_ENGINES)
     ) u_regs (
         .clk               (clk),
         .rst_n             (rst_n),
@@ -204,7 +212,8 @@ module ajk_host #(
     // COMMIT
     ajk_host_commit #(
         .LANES         (LANES),
-        .CLUSTER_ENABLE(CLUSTER_ENABLE)
+        .CLUSTER_ENABLE(CLUSTER_ENABLE),
+        .CLU_ENGINES   (CLU_ENGINES)
     ) u_commit (
         .clk              (clk),
         .rst_n            (rst_n),
@@ -263,7 +272,13 @@ module ajk_host #(
         .cfg_type_w_pair        (cfg_type_w_pair),
         .cfg_type_xchg_word_off (cfg_type_xchg_word_off),
         .cfg_type_xchg_group_rot(cfg_type_xchg_group_rot),
-        .cfg_type_xchg_lane_rot (cfg_type_xchg_lane_rot)
+        .cfg_type_xchg_lane_rot (cfg_type_xchg_lane_rot),
+        .cfg_cpass_count        (cfg_cpass_count),
+        .cfg_cpass_row1         (cfg_cpass_row1),
+        .cfg_cpass_row2         (cfg_cpass_row2),
+        .cfg_cpass_engine_en    (cfg_cpass_engine_en),
+        .cfg_cpass_type         (cfg_cpass_type),
+        .cfg_cpass_entry        (cfg_cpass_entry)
     );
 
     // SYNDROME INPUT

@@ -2,7 +2,8 @@
 
 module ajk_host_commit #(
     parameter integer LANES          = 121,
-    parameter integer CLUSTER_ENABLE = 1
+    parameter integer CLUSTER_ENABLE = 1,
+    parameter integer CLU_ENGINES    = 3
 ) (
     input  wire                clk,
     input  wire                rst_n,
@@ -67,7 +68,13 @@ module ajk_host_commit #(
     output reg  [16*6-1:0]     cfg_type_w_pair,
     output reg  [15:0]         cfg_type_xchg_word_off,
     output reg  [16*7-1:0]     cfg_type_xchg_group_rot,
-    output reg  [16*4-1:0]     cfg_type_xchg_lane_rot
+    output reg  [16*4-1:0]     cfg_type_xchg_lane_rot,
+    output reg  [4:0]          cfg_cpass_count,
+    output reg  [16*2-1:0]     cfg_cpass_row1,
+    output reg  [16*2-1:0]     cfg_cpass_row2,
+    output reg  [16*CLU_ENGINES-1:0]   cfg_cpass_engine_en,
+    output reg  [16*CLU_ENGINES*4-1:0] cfg_cpass_type,
+    output reg  [16*CLU_ENGINES*8-1:0] cfg_cpass_entry
 );
 
 `include "ajk_defs.vh"
@@ -91,6 +98,10 @@ module ajk_host_commit #(
     localparam [2:0]   COL_WEIGHT_MAX = AJK_MAX_COL_WEIGHT[2:0];
     localparam [4:0]   TYPES_MAX    = AJK_MAX_TYPES[4:0];
     localparam [9:0]   PRIOR_FLOOR  = 10'h201;
+    localparam integer ENGINE_W     = AJK_ENGINE_CNT_W;
+    localparam [ENGINE_W-1:0] ENGINES = CLU_ENGINES[ENGINE_W-1:0];
+    localparam integer ENGINE_INDEX_W = 2;
+    localparam [9:0]   ENGINE0_DEPTH = AJK_EDGE_DEPTH[9:0];
 
     // states
     localparam [3:0] CMT_IDLE       = 4'd0;
@@ -103,7 +114,8 @@ module ajk_host_commit #(
     localparam [3:0] CMT_TYPE_CHECK = 4'd7;
     localparam [3:0] CMT_TYPE_SHARE = 4'd8;
     localparam [3:0] CMT_PLAIN      = 4'd9;
-    localparam [3:0] CMT_RESULT     = 4'd10;
+    localparam [3:0] CMT_GROUP      = 4'd10;
+    localparam [3:0] CMT_RESULT     = 4'd11;
 
     // (a - b) mod n for a, b below n
     function [3:0] sub_mod;
@@ -114,6 +126,14 @@ module ajk_host_commit #(
         begin
             diff    = {1'b0, a} - {1'b0, b};
             sub_mod = diff[4] ? (diff[3:0] + n) : diff[3:0];
+        end
+    endfunction
+
+    // edge entries of engine e >= 1, which takes part in at most 16/(e+1) passes
+    function integer engine_depth;
+        input integer engine_index;
+        begin
+            engine_depth = (AJK_MAX_CPASSES / (engine_index + 1)) * AJK_PASS_ENTRIES;
         end
     endfunction
 
@@ -333,8 +353,57 @@ module ajk_host_commit #(
     wire [2:0]                    plain_count = {2'd0, plain_rows[0]} + {2'd0, plain_rows[1]} +
                                                 {2'd0, plain_rows[2]} + {2'd0, plain_rows[3]};
     wire [4:0]                    type_count  = HAS_CLUSTER ? regs_type_count : 5'd0;
-    wire [5:0]                    pass_count  = {3'd0, cfg_plain_count} + {1'b0, type_count};
-    wire                          passes_bad  = cfg_fold2 ? (pass_count > 6'd16) : (pass_count > 6'd32);
+
+    // CLUSTER PASSES
+    // One type a cycle. A flooding type joins the open pass on the same ordered
+    // row pair while the pass has a free engine, and otherwise opens a new pass.
+    reg  [AJK_TYPE_W-1:0]       group_type_q;
+    reg  [AJK_ROW_W-1:0]        group_row1_q;
+    reg  [AJK_ROW_W-1:0]        group_row2_q;
+    reg  [ENGINE_W-1:0]         group_fill_q;                         // types in the open pass
+    reg  [AJK_TYPE_CNT_W-1:0]   group_passes_q [0:AJK_MAX_ENGINES-1];  // passes of every engine
+
+    wire [AJK_ROW_W-1:0]        group_row1  = regs_type_row1[group_type_q*AJK_ROW_W+:AJK_ROW_W];
+    wire [AJK_ROW_W-1:0]        group_row2  = regs_type_row2[group_type_q*AJK_ROW_W+:AJK_ROW_W];
+    wire                        group_valid = HAS_CLUSTER && (state_q == CMT_GROUP) &&
+                                              ({1'b0, group_type_q} < regs_type_count);
+    wire                        group_join  = !regs_layered && (group_fill_q != {ENGINE_W{1'b0}}) &&
+                                              (group_fill_q < ENGINES) &&
+                                              (group_row1 == group_row1_q) &&
+                                              (group_row2 == group_row2_q);
+    wire [ENGINE_INDEX_W-1:0]   group_engine = group_join ? group_fill_q[ENGINE_INDEX_W-1:0] :
+                                                            {ENGINE_INDEX_W{1'b0}};
+    wire [AJK_CPASS_W-1:0]      group_pass   = cfg_cpass_count[AJK_CPASS_W-1:0] -
+                                               {{(AJK_CPASS_W - 1) {1'b0}}, group_join};
+    wire [AJK_TYPE_CNT_W-1:0]   group_engine_pass = group_passes_q[group_engine];
+    wire [AJK_TYPE_CNT_W-1:0]   group_base_unit = (group_engine == {ENGINE_INDEX_W{1'b0}}) ?
+        ({2'd0, cfg_plain_count} + {1'b0, group_pass}) : group_engine_pass;
+    wire [AJK_ENTRY_W-1:0]      group_base = cfg_fold2 ? {group_base_unit[3:0], 4'd0} :
+                                                         {group_base_unit[4:0], 3'd0};
+
+    // STORAGE
+    // Types past the sixteenth have no registers, so each counts as a pass of
+    // engine 0 here and TYPE_COUNT reports them if nothing else fails first.
+    wire [3:0] type_extra = (type_count > TYPES_MAX) ? (type_count[3:0] - TYPES_MAX[3:0]) : 4'd0;
+    wire [5:0] engine0_units = {3'd0, cfg_plain_count} + {1'b0, group_passes_q[0]} +
+                               {2'd0, type_extra};
+    wire [9:0] engine0_entries = cfg_fold2 ? {engine0_units, 4'd0} : {1'b0, engine0_units, 3'd0};
+
+    reg [CLU_ENGINES-1:0] entries_bad;
+    reg [9:0]             engine_entries;
+    integer engine;
+
+    always @(*) begin
+        entries_bad[0] = (engine0_entries > ENGINE0_DEPTH);
+        engine_entries = 10'd0;
+        for (engine = 1; engine < CLU_ENGINES; engine = engine + 1) begin
+            engine_entries = cfg_fold2 ? {1'b0, group_passes_q[engine], 4'd0} :
+                                         {2'd0, group_passes_q[engine], 3'd0};
+            entries_bad[engine] = ({22'd0, engine_entries} > engine_depth(engine));
+        end
+    end
+
+    wire passes_bad = |entries_bad;
 
     reg  [3:0] first_error;
     integer rule;
@@ -400,7 +469,10 @@ module ajk_host_commit #(
                     end
                 end
                 CMT_PLAIN: begin
-                    state_q <= CMT_RESULT;
+                    state_q <= CMT_GROUP;
+                end
+                CMT_GROUP: begin
+                    if (&group_type_q) state_q <= CMT_RESULT;
                 end
                 CMT_RESULT: begin
                     state_q <= CMT_IDLE;
@@ -448,6 +520,13 @@ module ajk_host_commit #(
             delta_x_q           <= 4'd0;
             delta_y_q           <= 4'd0;
             named_q             <= {AJK_MAX_BLOCK_ROWS{1'b0}};
+            group_type_q        <= {AJK_TYPE_W{1'b0}};
+            group_row1_q        <= {AJK_ROW_W{1'b0}};
+            group_row2_q        <= {AJK_ROW_W{1'b0}};
+            group_fill_q        <= {ENGINE_W{1'b0}};
+            for (index = 0; index < AJK_MAX_ENGINES; index = index + 1) begin
+                group_passes_q[index] <= {AJK_TYPE_CNT_W{1'b0}};
+            end
             for (index = 0; index < AJK_MAX_SLOTS - 1; index = index + 1) begin
                 history_q[index] <= {SLOT_FIELD_W{1'b0}};
             end
@@ -457,8 +536,13 @@ module ajk_host_commit #(
             end
         end else begin
             if (start) begin
-                fail_q  <= {RULES{1'b0}};
-                named_q <= {AJK_MAX_BLOCK_ROWS{1'b0}};
+                fail_q       <= {RULES{1'b0}};
+                named_q      <= {AJK_MAX_BLOCK_ROWS{1'b0}};
+                group_type_q <= {AJK_TYPE_W{1'b0}};
+                group_fill_q <= {ENGINE_W{1'b0}};
+                for (index = 0; index < AJK_MAX_ENGINES; index = index + 1) begin
+                    group_passes_q[index] <= {AJK_TYPE_CNT_W{1'b0}};
+                end
                 for (index = 0; index < AJK_MAX_BLOCK_COLS; index = index + 1) begin
                     column_count_q[index] <= 3'd0;
                 end
@@ -550,6 +634,17 @@ module ajk_host_commit #(
                 type_row1_slots_q <= {{SLOT_FIELD_W{1'b0}}, type_row1_slots_q[ROW_FIELDS_W-1:SLOT_FIELD_W]};
             end
 
+            // cluster passes
+            if (state_q == CMT_GROUP) begin
+                group_type_q <= group_type_q + 1'b1;
+            end
+            if (group_valid) begin
+                group_row1_q <= group_row1;
+                group_row2_q <= group_row2;
+                group_fill_q <= {1'b0, group_engine} + 1'b1;
+                group_passes_q[group_engine] <= group_engine_pass + 1'b1;
+            end
+
             // storage, type count and the reported code
             if (state_q == CMT_RESULT) begin
                 fail_q[AJK_ERR_STORAGE]    <= storage_words_bad_q || passes_bad;
@@ -559,6 +654,9 @@ module ajk_host_commit #(
     end
 
     // DERIVED CONFIGURATION
+    integer pass;
+    integer pass_engine;
+
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             cfg_lift_l              <= 4'd0;
@@ -593,6 +691,12 @@ module ajk_host_commit #(
             cfg_type_xchg_word_off  <= 16'd0;
             cfg_type_xchg_group_rot <= {(16 * 7) {1'b0}};
             cfg_type_xchg_lane_rot  <= {(16 * 4) {1'b0}};
+            cfg_cpass_count         <= 5'd0;
+            cfg_cpass_row1          <= {(16 * 2) {1'b0}};
+            cfg_cpass_row2          <= {(16 * 2) {1'b0}};
+            cfg_cpass_engine_en     <= {(16 * CLU_ENGINES) {1'b0}};
+            cfg_cpass_type          <= {(16 * CLU_ENGINES * 4) {1'b0}};
+            cfg_cpass_entry         <= {(16 * CLU_ENGINES * 8) {1'b0}};
         end else begin
             // copies
             if (start) begin
@@ -653,6 +757,33 @@ module ajk_host_commit #(
             if (state_q == CMT_PLAIN) begin
                 cfg_row_plain   <= plain_rows;
                 cfg_plain_count <= plain_count;
+            end
+
+            // pass table, cleared when the commit starts and filled one type a cycle
+            if (start) begin
+                cfg_cpass_count     <= 5'd0;
+                cfg_cpass_row1      <= {(16 * 2) {1'b0}};
+                cfg_cpass_row2      <= {(16 * 2) {1'b0}};
+                cfg_cpass_engine_en <= {(16 * CLU_ENGINES) {1'b0}};
+                cfg_cpass_type      <= {(16 * CLU_ENGINES * 4) {1'b0}};
+                cfg_cpass_entry     <= {(16 * CLU_ENGINES * 8) {1'b0}};
+            end
+            if (group_valid && !group_join) begin
+                cfg_cpass_count <= cfg_cpass_count + 1'b1;
+            end
+            for (pass = 0; pass < AJK_MAX_CPASSES; pass = pass + 1) begin
+                if (group_valid && !group_join && (group_pass == pass[AJK_CPASS_W-1:0])) begin
+                    cfg_cpass_row1[pass*2+:2] <= group_row1;
+                    cfg_cpass_row2[pass*2+:2] <= group_row2;
+                end
+                for (pass_engine = 0; pass_engine < CLU_ENGINES; pass_engine = pass_engine + 1) begin
+                    if (group_valid && (group_pass == pass[AJK_CPASS_W-1:0]) &&
+                        (group_engine == pass_engine[ENGINE_INDEX_W-1:0])) begin
+                        cfg_cpass_engine_en[pass*CLU_ENGINES+pass_engine]      <= 1'b1;
+                        cfg_cpass_type[(pass*CLU_ENGINES+pass_engine)*4+:4]  <= group_type_q;
+                        cfg_cpass_entry[(pass*CLU_ENGINES+pass_engine)*8+:8] <= group_base;
+                    end
+                end
             end
         end
     end

@@ -3,7 +3,8 @@
 module ajk_host_regs #(
     parameter integer LANES              = 121,
     parameter integer CLUSTER_ENABLE     = 1,
-    parameter integer SOFT_OUTPUT_ENABLE = 1
+    parameter integer SOFT_OUTPUT_ENABLE = 1,
+    parameter integer CLU_ENGINES        = 3
 ) (
     input  wire          clk,
     input  wire          rst_n,
@@ -72,6 +73,8 @@ module ajk_host_regs #(
     localparam integer TYPE_FIELD_W  = 2 * AJK_ROW_W + 4 * AJK_SLOT_W;
     localparam integer WEIGHT_FIELD_W = 2 * AJK_WEIGHT_W;
     localparam         HAS_CLUSTER   = (CLUSTER_ENABLE != 0);
+    localparam integer ID_ENGINE_COUNT = HAS_CLUSTER ? CLU_ENGINES : 0;
+    localparam [AJK_ENGINE_CNT_W-1:0] ID_ENGINES = ID_ENGINE_COUNT[AJK_ENGINE_CNT_W-1:0];
 
     localparam integer WR_DATA_W       = 19;  // highest field bit of any register, plus one
 
@@ -367,10 +370,11 @@ module ajk_host_regs #(
         rd_data = 32'd0;
         case (rd_select_q)
             SEL_ID: begin
-                rd_data[7:0]   = LANES[7:0];
-                rd_data[8]     = (CLUSTER_ENABLE != 0);
-                rd_data[9]     = (SOFT_OUTPUT_ENABLE != 0);
-                rd_data[31:16] = AJK_ID_MAGIC;
+                rd_data[AJK_ID_LANES_LSB+:8]                    = LANES[7:0];
+                rd_data[AJK_ID_CLUSTER]                         = HAS_CLUSTER;
+                rd_data[AJK_ID_SOFT]                            = (SOFT_OUTPUT_ENABLE != 0);
+                rd_data[AJK_ID_ENGINES_LSB+:AJK_ENGINE_CNT_W]   = ID_ENGINES;
+                rd_data[AJK_ID_MAGIC_LSB+:16]                   = AJK_ID_MAGIC;
             end
             SEL_CTRL: begin
                 rd_data[AJK_CTRL_ENABLE]      = enable_q;
