@@ -3,7 +3,8 @@
 module ajk_seq #(
     parameter integer LANES              = 121,
     parameter integer CLUSTER_ENABLE     = 1,
-    parameter integer SOFT_OUTPUT_ENABLE = 1
+    parameter integer SOFT_OUTPUT_ENABLE = 1,
+    parameter integer CLU_ENGINES        = 3
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -21,9 +22,11 @@ module ajk_seq #(
     input  wire [31:0]              cfg_slot_word_off,
     input  wire [32*7-1:0]          cfg_slot_group_rot,
     input  wire [32*4-1:0]          cfg_slot_lane_rot,
-    input  wire [4:0]               cfg_type_count,
-    input  wire [16*2-1:0]          cfg_type_row1,
-    input  wire [16*2-1:0]          cfg_type_row2,
+    input  wire [4:0]               cfg_cpass_count,
+    input  wire [16*2-1:0]          cfg_cpass_row1,
+    input  wire [16*2-1:0]          cfg_cpass_row2,
+    input  wire [16*CLU_ENGINES-1:0]   cfg_cpass_engine_en,
+    input  wire [16*CLU_ENGINES*8-1:0] cfg_cpass_entry,
 
     // HOST
     input  wire                     host_job_valid,
@@ -38,7 +41,8 @@ module ajk_seq #(
     // READ BEATS
     output wire                     seq_rd_valid,
     output wire [2:0]               seq_rd_post_word,
-    output wire [7:0]               seq_rd_entry,
+    output wire [CLU_ENGINES*8-1:0] seq_rd_entry,
+    output wire [CLU_ENGINES-1:0]   seq_rd_engine_en,
     output wire [6:0]               seq_rd_group_rot,
     output wire [3:0]               seq_rd_lane_rot,
     output wire                     seq_rd_first_iter,
@@ -306,7 +310,8 @@ module ajk_seq #(
     // READ BEATS
     ajk_seq_beat #(
         .LANES         (LANES),
-        .CLUSTER_ENABLE(CLUSTER_ENABLE)
+        .CLUSTER_ENABLE(CLUSTER_ENABLE),
+        .CLU_ENGINES   (CLU_ENGINES)
     ) u_beat (
         .clk               (clk),
         .rst_n             (rst_n),
@@ -320,9 +325,11 @@ module ajk_seq #(
         .cfg_slot_word_off (cfg_slot_word_off),
         .cfg_slot_group_rot(cfg_slot_group_rot),
         .cfg_slot_lane_rot (cfg_slot_lane_rot),
-        .cfg_type_count    (cfg_type_count),
-        .cfg_type_row1     (cfg_type_row1),
-        .cfg_type_row2     (cfg_type_row2),
+        .cfg_cpass_count   (cfg_cpass_count),
+        .cfg_cpass_row1    (cfg_cpass_row1),
+        .cfg_cpass_row2    (cfg_cpass_row2),
+        .cfg_cpass_engine_en(cfg_cpass_engine_en),
+        .cfg_cpass_entry   (cfg_cpass_entry),
         .beat_load         (beat_load),
         .beat_go           (beat_go),
         .beat_stop         (beat_stop),
@@ -332,6 +339,7 @@ module ajk_seq #(
         .seq_rd_valid      (seq_rd_valid),
         .seq_rd_post_word  (seq_rd_post_word),
         .seq_rd_entry      (seq_rd_entry),
+        .seq_rd_engine_en  (seq_rd_engine_en),
         .seq_rd_group_rot  (seq_rd_group_rot),
         .seq_rd_lane_rot   (seq_rd_lane_rot),
         .seq_rd_first_iter (seq_rd_first_iter),

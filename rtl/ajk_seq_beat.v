@@ -2,7 +2,8 @@
 
 module ajk_seq_beat #(
     parameter integer LANES          = 121,
-    parameter integer CLUSTER_ENABLE = 1
+    parameter integer CLUSTER_ENABLE = 1,
+    parameter integer CLU_ENGINES    = 3
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -18,9 +19,11 @@ module ajk_seq_beat #(
     input  wire [31:0]              cfg_slot_word_off,
     input  wire [32*7-1:0]          cfg_slot_group_rot,
     input  wire [32*4-1:0]          cfg_slot_lane_rot,
-    input  wire [4:0]               cfg_type_count,
-    input  wire [16*2-1:0]          cfg_type_row1,
-    input  wire [16*2-1:0]          cfg_type_row2,
+    input  wire [4:0]               cfg_cpass_count,
+    input  wire [16*2-1:0]          cfg_cpass_row1,
+    input  wire [16*2-1:0]          cfg_cpass_row2,
+    input  wire [16*CLU_ENGINES-1:0]   cfg_cpass_engine_en,
+    input  wire [16*CLU_ENGINES*8-1:0] cfg_cpass_entry,
 
     // CONTROL
     input  wire                     beat_load,        // new job, park on iteration 1
@@ -34,7 +37,8 @@ module ajk_seq_beat #(
     // READ BEATS
     output reg                      seq_rd_valid,
     output reg  [2:0]               seq_rd_post_word,
-    output reg  [7:0]               seq_rd_entry,
+    output reg  [CLU_ENGINES*8-1:0] seq_rd_entry,
+    output reg  [CLU_ENGINES-1:0]   seq_rd_engine_en,
     output reg  [6:0]               seq_rd_group_rot,
     output reg  [3:0]               seq_rd_lane_rot,
     output reg                      seq_rd_first_iter,
@@ -46,8 +50,11 @@ module ajk_seq_beat #(
 
     localparam integer ROW_W   = AJK_ROW_W;
     localparam integer SLOT_W  = AJK_SLOT_W;
-    localparam integer TYPE_W  = AJK_TYPE_W;
-    localparam integer PASS_W  = 5;                   // four plain rows and sixteen types
+    localparam integer CPASS_W = AJK_CPASS_W;
+    localparam integer E       = CLU_ENGINES;
+    localparam         HAS_CLUSTER = (CLUSTER_ENABLE != 0);
+    localparam integer ENTRY_W = AJK_ENTRY_W;
+    localparam integer PASS_W  = 5;                   // four plain rows and sixteen cluster passes
     localparam integer GAP_W   = 4;
     localparam integer D_W     = 4;
 
@@ -62,21 +69,45 @@ module ajk_seq_beat #(
     reg                    beat_word_cur;
     reg                    beat_side_cur;
     reg  [SLOT_W-1:0]      beat_slot_cur;
-    reg  [TYPE_W-1:0]      beat_type_cur;
+    reg  [CPASS_W-1:0]     beat_cpass_cur;
     reg  [PASS_W-1:0]      beat_pass_cur;
     reg                    beat_first_iter_cur;
     reg  [GAP_W-1:0]       beat_gap_cur;          // idle cycles before the next beat
     reg  [D_W-1:0]         beat_cnu_tail_cur;     // cycles left in the plain unit's emit window
 
-    // ROW AND TYPE LOOKUP
-    wire [4:0]             type_count;
+    // STATIC CONFIGURATION
+    // Values that depend on the configuration alone are registered every cycle
+    // and not reset, to keep them off the cursor paths. The configuration is
+    // static for many cycles before a job can start.
+    reg  [AJK_MAX_CPASSES-1:0] cpass_two_rows_q;   // R2 differs from R1
+    reg  [AJK_MAX_CPASSES-1:0] cpass_last_q;       // no cluster pass follows
+    reg                        cpass_any_q;
+    reg                        plain_has_first_q;
+    reg  [ROW_W-1:0]           plain_first_row_q;
+    reg  [ROW_W-1:0]           cpass_first_row_q;
+
+    integer pass;
+
+    always @(posedge clk) begin
+        for (pass = 0; pass < AJK_MAX_CPASSES; pass = pass + 1) begin
+            cpass_two_rows_q[pass] <= (cfg_cpass_row1[pass*ROW_W+:ROW_W] != cfg_cpass_row2[pass*ROW_W+:ROW_W]);
+            cpass_last_q[pass]     <= ({1'b0, pass[CPASS_W-1:0]} + 5'd1 >= cfg_cpass_count);
+        end
+        cpass_any_q       <= HAS_CLUSTER && (cfg_cpass_count != 5'd0);
+        plain_has_first_q <= |cfg_row_plain;
+        plain_first_row_q <= cfg_row_plain[0] ? 2'd0 : cfg_row_plain[1] ? 2'd1 :
+                             cfg_row_plain[2] ? 2'd2 : 2'd3;
+        cpass_first_row_q <= cfg_cpass_row1[ROW_W-1:0];
+    end
+
+    // ROW AND PASS LOOKUP
     wire [D_W-1:0]         row_d [0:AJK_MAX_BLOCK_ROWS-1];
-    wire [ROW_W-1:0]       type_row1_cur;
-    wire [ROW_W-1:0]       type_row2_cur;
-    wire [TYPE_W-1:0]      type_next;
-    wire [ROW_W-1:0]       type_row1_next;
-    wire                   type_two_rows;
-    wire                   type_has_next;
+    wire [ROW_W-1:0]       cpass_row1_cur;
+    wire [ROW_W-1:0]       cpass_row2_cur;
+    wire [CPASS_W-1:0]     cpass_next;
+    wire [ROW_W-1:0]       cpass_row1_next;
+    wire                   cpass_two_rows;
+    wire                   cpass_has_next;
 
     genvar row;
     generate
@@ -85,37 +116,21 @@ module ajk_seq_beat #(
         end
     endgenerate
 
-    generate
-        if (CLUSTER_ENABLE != 0) begin : g_types
-            assign type_count    = cfg_type_count;
-            assign type_has_next = ({1'b0, beat_type_cur} + 5'd1) < cfg_type_count;
-        end else begin : g_no_types
-            wire unused_type_count = ^cfg_type_count;
-
-            assign type_count    = 5'd0;
-            assign type_has_next = 1'b0;
-        end
-    endgenerate
-
-    assign type_row1_cur  = cfg_type_row1[beat_type_cur*ROW_W+:ROW_W];
-    assign type_row2_cur  = cfg_type_row2[beat_type_cur*ROW_W+:ROW_W];
-    assign type_next      = beat_type_cur + 1'b1;
-    assign type_row1_next = cfg_type_row1[type_next*ROW_W+:ROW_W];
-    assign type_two_rows  = (type_row1_cur != type_row2_cur);
+    assign cpass_row1_cur  = cfg_cpass_row1[beat_cpass_cur*ROW_W+:ROW_W];
+    assign cpass_row2_cur  = cfg_cpass_row2[beat_cpass_cur*ROW_W+:ROW_W];
+    assign cpass_next      = beat_cpass_cur + 1'b1;
+    assign cpass_row1_next = cfg_cpass_row1[cpass_next*ROW_W+:ROW_W];
+    assign cpass_two_rows  = cpass_two_rows_q[beat_cpass_cur];
+    assign cpass_has_next  = !cpass_last_q[beat_cpass_cur];
 
     // PLAIN ROW ORDER
     wire [3:0]             plain_above;
     wire                   plain_has_next;
     wire [ROW_W-1:0]       plain_next_row;
-    wire                   plain_has_first;
-    wire [ROW_W-1:0]       plain_first_row;
 
     assign plain_above     = cfg_row_plain & ~((4'd2 << beat_row_cur) - 4'd1);
     assign plain_has_next  = |plain_above;
     assign plain_next_row  = plain_above[1] ? 2'd1 : plain_above[2] ? 2'd2 : 2'd3;
-    assign plain_has_first = |cfg_row_plain;
-    assign plain_first_row = cfg_row_plain[0] ? 2'd0 : cfg_row_plain[1] ? 2'd1 :
-                             cfg_row_plain[2] ? 2'd2 : 2'd3;
 
     // POSITION
     wire [D_W-1:0]         d_cur;
@@ -142,10 +157,10 @@ module ajk_seq_beat #(
     assign word_last       = kind_emit ? (beat_slot_cur == {SLOT_W{1'b0}}) :
                                          (beat_slot_cur == slot_top_cur);
     assign row_last_word   = !cfg_fold2 || beat_word_cur;
-    assign phase_last_word = row_last_word && (kind_plain || beat_side_cur || !type_two_rows);
+    assign phase_last_word = row_last_word && (kind_plain || beat_side_cur || !cpass_two_rows);
     assign collect_end     = kind_collect && word_last && phase_last_word;
     assign pass_end        = !kind_collect && word_last && phase_last_word;
-    assign pass_has_next   = kind_plain ? (plain_has_next || (type_count != 5'd0)) : type_has_next;
+    assign pass_has_next   = kind_plain ? (plain_has_next || cpass_any_q) : cpass_has_next;
     assign iter_end        = pass_end && !pass_has_next;
 
     // ISSUE
@@ -161,7 +176,7 @@ module ajk_seq_beat #(
     // NEXT PASS
     reg  [1:0]             next_kind;
     reg  [ROW_W-1:0]       next_row;
-    reg  [TYPE_W-1:0]      next_type;
+    reg  [CPASS_W-1:0]     next_cpass;
     reg  [GAP_W-1:0]       next_gap;
     wire [D_W-1:0]         plain_next_d;
     wire [D_W-1:0]         plain_spacing;
@@ -171,16 +186,16 @@ module ajk_seq_beat #(
 
     always @(*) begin
         next_kind = AJK_KIND_COLLECT;
-        next_row  = cfg_type_row1[ROW_W-1:0];
-        next_type = {TYPE_W{1'b0}};
+        next_row  = cpass_first_row_q;
+        next_cpass = {CPASS_W{1'b0}};
         next_gap  = {GAP_W{1'b0}};
         if (kind_plain && plain_has_next) begin
             next_kind = AJK_KIND_PLAIN;
             next_row  = plain_next_row;
             next_gap  = plain_spacing;
         end else if (!kind_plain) begin
-            next_row  = type_row1_next;
-            next_type = type_next;
+            next_row   = cpass_row1_next;
+            next_cpass = cpass_next;
         end
         if (cfg_layered) begin
             next_gap = {GAP_W{1'b0}};
@@ -188,8 +203,8 @@ module ajk_seq_beat #(
     end
 
     // CURSOR UPDATE
-    wire [1:0]             first_kind = plain_has_first ? AJK_KIND_PLAIN : AJK_KIND_COLLECT;
-    wire [ROW_W-1:0]       first_row  = plain_has_first ? plain_first_row : cfg_type_row1[ROW_W-1:0];
+    wire [1:0]             first_kind = plain_has_first_q ? AJK_KIND_PLAIN : AJK_KIND_COLLECT;
+    wire [ROW_W-1:0]       first_row  = plain_has_first_q ? plain_first_row_q : cpass_first_row_q;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -200,7 +215,7 @@ module ajk_seq_beat #(
             beat_word_cur       <= 1'b0;
             beat_side_cur       <= 1'b0;
             beat_slot_cur       <= {SLOT_W{1'b0}};
-            beat_type_cur       <= {TYPE_W{1'b0}};
+            beat_cpass_cur      <= {CPASS_W{1'b0}};
             beat_pass_cur       <= {PASS_W{1'b0}};
             beat_first_iter_cur <= 1'b0;
             beat_gap_cur        <= {GAP_W{1'b0}};
@@ -213,7 +228,7 @@ module ajk_seq_beat #(
             beat_word_cur       <= 1'b0;
             beat_side_cur       <= 1'b0;
             beat_slot_cur       <= {SLOT_W{1'b0}};
-            beat_type_cur       <= {TYPE_W{1'b0}};
+            beat_cpass_cur      <= {CPASS_W{1'b0}};
             beat_pass_cur       <= {PASS_W{1'b0}};
             beat_first_iter_cur <= 1'b1;
             beat_gap_cur        <= {GAP_W{1'b0}};
@@ -235,7 +250,7 @@ module ajk_seq_beat #(
                 beat_first_iter_cur <= 1'b0;
                 beat_kind_cur       <= first_kind;
                 beat_row_cur        <= first_row;
-                beat_type_cur       <= {TYPE_W{1'b0}};
+                beat_cpass_cur      <= {CPASS_W{1'b0}};
                 beat_pass_cur       <= {PASS_W{1'b0}};
                 beat_gap_cur        <= {GAP_W{1'b0}};
                 beat_word_cur       <= 1'b0;
@@ -246,7 +261,7 @@ module ajk_seq_beat #(
                 beat_armed_cur <= cfg_layered;
                 beat_kind_cur  <= next_kind;
                 beat_row_cur   <= next_row;
-                beat_type_cur  <= next_type;
+                beat_cpass_cur <= next_cpass;
                 beat_gap_cur   <= next_gap;
                 beat_pass_cur  <= beat_pass_cur + 1'b1;
                 beat_word_cur  <= 1'b0;
@@ -254,10 +269,10 @@ module ajk_seq_beat #(
                 beat_slot_cur  <= {SLOT_W{1'b0}};
             end else if (collect_end) begin
                 beat_kind_cur <= AJK_KIND_EMIT;
-                beat_row_cur  <= type_row1_cur;
+                beat_row_cur  <= cpass_row1_cur;
                 beat_word_cur <= 1'b0;
                 beat_side_cur <= 1'b0;
-                beat_slot_cur <= row_d[type_row1_cur][SLOT_W-1:0] - 1'b1;
+                beat_slot_cur <= row_d[cpass_row1_cur][SLOT_W-1:0] - 1'b1;
                 beat_gap_cur  <= EMIT_IDLE;
             end else if (word_last) begin
                 if (!row_last_word) begin
@@ -265,9 +280,9 @@ module ajk_seq_beat #(
                     beat_slot_cur <= kind_emit ? slot_top_cur : {SLOT_W{1'b0}};
                 end else begin
                     beat_side_cur <= 1'b1;
-                    beat_row_cur  <= type_row2_cur;
+                    beat_row_cur  <= cpass_row2_cur;
                     beat_word_cur <= 1'b0;
-                    beat_slot_cur <= kind_emit ? row_d[type_row2_cur][SLOT_W-1:0] - 1'b1 :
+                    beat_slot_cur <= kind_emit ? row_d[cpass_row2_cur][SLOT_W-1:0] - 1'b1 :
                                                  {SLOT_W{1'b0}};
                 end
             end else begin
@@ -303,6 +318,9 @@ module ajk_seq_beat #(
     wire [2:0]             post_word;
     wire [4:0]             entry_word;
     wire [1:0]             check_word;
+    wire [3:0]             entry_low;
+    wire [E-1:0]           engine_en;
+    wire [E*ENTRY_W-1:0]   entry;
     wire [35:0]            tag;
 
     assign slot_index     = {beat_row_cur, beat_slot_cur};
@@ -318,16 +336,38 @@ module ajk_seq_beat #(
     assign post_word      = cfg_fold2 ? {slot_bcol[1:0], word_col} : slot_bcol;
     assign entry_word     = cfg_fold2 ? {beat_pass_cur[3:0], beat_word_cur} : beat_pass_cur;
     assign check_word     = cfg_fold2 ? {beat_row_cur[0], beat_word_cur} : beat_row_cur;
+    assign entry_low      = cfg_fold2 ? {beat_word_cur, beat_slot_cur} : {1'b0, beat_slot_cur};
+
+    // ENGINES AND ENTRIES
+    // A plain beat reads engine 0 at the plain numbering. A cluster beat reads
+    // every engine of its pass, each at its own entry base from the pass table.
+    assign engine_en = (kind_plain || !HAS_CLUSTER) ? {{(E - 1) {1'b0}}, 1'b1} :
+                                                      cfg_cpass_engine_en[beat_cpass_cur*E+:E];
+
+    genvar engine;
+    generate
+        for (engine = 0; engine < E; engine = engine + 1) begin : g_entry
+            wire [ENTRY_W-1:0] entry_base = cfg_cpass_entry[(beat_cpass_cur*E+engine)*ENTRY_W+:ENTRY_W];
+
+            if (engine == 0) begin : g_first
+                assign entry[0+:ENTRY_W] = (kind_plain || !HAS_CLUSTER) ? {entry_word, beat_slot_cur} :
+                                                        (entry_base | {4'd0, entry_low});
+            end else begin : g_other
+                assign entry[engine*ENTRY_W+:ENTRY_W] = (!kind_plain && engine_en[engine]) ?
+                    (entry_base | {4'd0, entry_low}) : {ENTRY_W{1'b0}};
+            end
+        end
+    endgenerate
 
     assign tag[AJK_TAG_KIND_LSB+:2]            = beat_kind_cur;
     assign tag[AJK_TAG_SIDE]                   = beat_side_cur;
     assign tag[AJK_TAG_SLOT_LSB+:AJK_SLOT_W]   = beat_slot_cur;
     assign tag[AJK_TAG_WORD]                   = beat_word_cur;
-    assign tag[AJK_TAG_TYPE_LSB+:AJK_TYPE_W]   = kind_plain ? {TYPE_W{1'b0}} : beat_type_cur;
+    assign tag[AJK_TAG_CPASS_LSB+:CPASS_W]     = kind_plain ? {CPASS_W{1'b0}} : beat_cpass_cur;
     assign tag[AJK_TAG_FIRST]                  = word_first;
     assign tag[AJK_TAG_LAST]                   = word_last;
     assign tag[AJK_TAG_PASS_LAST]              = cfg_layered ? pass_end : iter_end;
-    assign tag[AJK_TAG_ENTRY_LSB+:AJK_ENTRY_W] = {entry_word, beat_slot_cur};
+    assign tag[AJK_TAG_ENTRY_LSB+:AJK_ENTRY_W] = entry[ENTRY_W-1:0];
     assign tag[AJK_TAG_PWORD_LSB+:AJK_PWORD_W] = post_word;
     assign tag[AJK_TAG_GROT_LSB+:AJK_GROT_W]   =
         (group_sum < {1'b0, cfg_lane_count}) ? group_sum[6:0] : group_excess;
@@ -338,7 +378,8 @@ module ajk_seq_beat #(
         if (!rst_n) begin
             seq_rd_valid      <= 1'b0;
             seq_rd_post_word  <= 3'd0;
-            seq_rd_entry      <= 8'd0;
+            seq_rd_entry      <= {(E * ENTRY_W) {1'b0}};
+            seq_rd_engine_en  <= {E{1'b0}};
             seq_rd_group_rot  <= 7'd0;
             seq_rd_lane_rot   <= 4'd0;
             seq_rd_first_iter <= 1'b0;
@@ -347,7 +388,8 @@ module ajk_seq_beat #(
             seq_rd_valid <= beat_fire;
             if (beat_fire) begin
                 seq_rd_post_word  <= post_word;
-                seq_rd_entry      <= tag[AJK_TAG_ENTRY_LSB+:AJK_ENTRY_W];
+                seq_rd_entry      <= entry;
+                seq_rd_engine_en  <= engine_en;
                 seq_rd_group_rot  <= tag[AJK_TAG_GROT_LSB+:AJK_GROT_W];
                 seq_rd_lane_rot   <= slot_lane_rot;
                 seq_rd_first_iter <= beat_first_iter_cur;

@@ -3,7 +3,8 @@
 module ajk_seq_formal #(
     parameter integer LANES          = 4,
     parameter integer CLUSTER_ENABLE = 1,
-    parameter integer CONFIG         = 0,  // 0 two plain rows, 1 cluster type and a plain row, 2 fold into two words
+    parameter integer CLU_ENGINES    = 3,
+    parameter integer CONFIG         = 0,  // 0 two plain rows, 1 cluster pass and a plain row, 2 fold into two words
     parameter integer ACC_BOUND      = 16,
     parameter integer CHECK_BOUND    = 8,
     parameter integer READY_BOUND    = 8,
@@ -41,7 +42,13 @@ module ajk_seq_formal #(
                                  (CONFIG == 1) ? {4'd0, 4'd0, 4'd2, 4'd4} :
                                                  {4'd0, 4'd0, 4'd0, 4'd3};
   localparam [3:0] ROW_PLAIN = (CONFIG == 0) ? 4'b0011 : (CONFIG == 1) ? 4'b0010 : 4'b0001;
-  localparam [4:0] TYPE_COUNT = (CONFIG == 1) ? 5'd1 : 5'd0;
+  // The cluster pass holds two types of row 0 (one when E is 1) and follows plain row 1.
+  localparam integer E = CLU_ENGINES;
+  localparam [4:0] CPASS_COUNT = (CONFIG == 1) ? 5'd1 : 5'd0;
+  localparam [16*E-1:0] CPASS_ENGINE_EN = (CONFIG == 1) ? {{(16 * E - 2) {1'b0}}, (E > 1), 1'b1} :
+                                                          {16 * E{1'b0}};
+  localparam [16*E*8-1:0] CPASS_ENTRY = (CONFIG == 1) ? {{(16 * E * 8 - 8) {1'b0}}, 8'd8} :
+                                                        {16 * E * 8{1'b0}};
 
   // PIPELINE MODEL
   wire                 seq_rd_valid;
@@ -66,7 +73,8 @@ module ajk_seq_formal #(
   wire                  seq_job_take;
   wire                  seq_busy;
   wire [           2:0] seq_rd_post_word;
-  wire [           7:0] seq_rd_entry;
+  wire [         E*8-1:0] seq_rd_entry;
+  wire [           E-1:0] seq_rd_engine_en;
   wire [           6:0] seq_rd_group_rot;
   wire [           3:0] seq_rd_lane_rot;
   wire                  seq_rd_first_iter;
@@ -88,7 +96,8 @@ module ajk_seq_formal #(
   ajk_seq #(
       .LANES             (LANES),
       .CLUSTER_ENABLE    (CLUSTER_ENABLE),
-      .SOFT_OUTPUT_ENABLE(1)
+      .SOFT_OUTPUT_ENABLE(1),
+      .CLU_ENGINES       (CLU_ENGINES)
   ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -104,9 +113,11 @@ module ajk_seq_formal #(
       .cfg_slot_word_off (32'd0),
       .cfg_slot_group_rot({32 * 7{1'b0}}),
       .cfg_slot_lane_rot ({32 * 4{1'b0}}),
-      .cfg_type_count    (TYPE_COUNT),
-      .cfg_type_row1     (32'd0),
-      .cfg_type_row2     (32'd0),
+      .cfg_cpass_count   (CPASS_COUNT),
+      .cfg_cpass_row1    (32'd0),
+      .cfg_cpass_row2    (32'd0),
+      .cfg_cpass_engine_en(CPASS_ENGINE_EN),
+      .cfg_cpass_entry   (CPASS_ENTRY),
       .host_job_valid    (host_job_valid),
       .host_job_tag      (host_job_tag),
       .host_job_error    (host_job_error),
@@ -118,6 +129,7 @@ module ajk_seq_formal #(
       .seq_rd_valid      (seq_rd_valid),
       .seq_rd_post_word  (seq_rd_post_word),
       .seq_rd_entry      (seq_rd_entry),
+      .seq_rd_engine_en  (seq_rd_engine_en),
       .seq_rd_group_rot  (seq_rd_group_rot),
       .seq_rd_lane_rot   (seq_rd_lane_rot),
       .seq_rd_first_iter (seq_rd_first_iter),
@@ -168,9 +180,9 @@ module ajk_seq_formal #(
       .cfg_fold2       (FOLD2),
       .cfg_row_weight  (ROW_WEIGHT),
       .cfg_row_plain   (ROW_PLAIN),
-      .cfg_type_count  (TYPE_COUNT),
-      .cfg_type_row1   (32'd0),
-      .cfg_type_row2   (32'd0),
+      .cfg_cpass_count (CPASS_COUNT),
+      .cfg_cpass_row1  (32'd0),
+      .cfg_cpass_row2  (32'd0),
       .host_job_valid  (host_job_valid),
       .host_job_tag    (host_job_tag),
       .host_job_error  (host_job_error),
@@ -197,6 +209,34 @@ module ajk_seq_formal #(
       .clu_idle        (pipe_idle),
       .vnu_idle        (pipe_idle)
   );
+
+  // ENGINES AND ENTRIES
+  // Plain beats read engine 0 alone. Cluster beats read the engines of pass 0 at
+  // their entry bases, and an engine outside the pass reads nothing.
+  wire       rd_plain = (seq_rd_tag[AJK_TAG_KIND_LSB+:2] == AJK_KIND_PLAIN);
+  wire [7:0] rd_low = {4'd0, FOLD2 & seq_rd_tag[AJK_TAG_WORD], seq_rd_tag[AJK_TAG_SLOT_LSB+:3]};
+  wire [E*8-1:0] rd_entry_expect;
+
+  genvar engine;
+  generate
+    for (engine = 0; engine < E; engine = engine + 1) begin : g_entry_expect
+      assign rd_entry_expect[engine*8+:8] = CPASS_ENGINE_EN[engine] ?
+          (CPASS_ENTRY[engine*8+:8] | rd_low) : 8'd0;
+    end
+  endgenerate
+
+  always @(*) begin
+    if (rst_n && seq_rd_valid && rd_plain) begin
+      seq_plain_engine0 : assert (seq_rd_engine_en == {{(E - 1) {1'b0}}, 1'b1});
+      seq_plain_cpass_zero : assert (seq_rd_tag[AJK_TAG_CPASS_LSB+:AJK_CPASS_W] == 4'd0);
+    end
+    if (rst_n && seq_rd_valid && !rd_plain) begin
+      seq_cpass_engines : assert (seq_rd_engine_en == CPASS_ENGINE_EN[E-1:0]);
+      seq_cpass_index : assert (seq_rd_tag[AJK_TAG_CPASS_LSB+:AJK_CPASS_W] == 4'd0);
+      seq_cpass_entries : assert (seq_rd_entry == rd_entry_expect);
+      seq_cpass_tag_entry : assert (seq_rd_tag[AJK_TAG_ENTRY_LSB+:8] == rd_entry_expect[7:0]);
+    end
+  end
 
   // SMALL SIZE
   // Four checks a job at most, to keep the iteration and check counters short.

@@ -18,9 +18,9 @@ module ajk_seq_props #(
     input wire       cfg_fold2,
     input wire [15:0] cfg_row_weight,
     input wire [3:0] cfg_row_plain,
-    input wire [4:0] cfg_type_count,
-    input wire [31:0] cfg_type_row1,
-    input wire [31:0] cfg_type_row2,
+    input wire [4:0] cfg_cpass_count,
+    input wire [31:0] cfg_cpass_row1,
+    input wire [31:0] cfg_cpass_row2,
     input wire       host_job_valid,
     input wire [7:0] host_job_tag,
     input wire [1:0] host_job_error,
@@ -297,19 +297,18 @@ module ajk_seq_props #(
   // B = (ITER_CAP + 2)·beats_per_iteration and C = ITER_CAP + 1.
   reg [11:0] pass_beats;
   integer row;
-  integer type_index;
+  integer pass;
 
   always @(*) begin
     pass_beats = 12'd0;
     for (row = 0; row < AJK_MAX_BLOCK_ROWS; row = row + 1) begin
       if (cfg_row_plain[row]) pass_beats = pass_beats + {8'd0, cfg_row_weight[row*4+:4]};
     end
-    for (type_index = 0; type_index < AJK_MAX_TYPES; type_index = type_index + 1) begin
-      if (type_index < cfg_type_count) begin
-        pass_beats = pass_beats + {7'd0, cfg_row_weight[cfg_type_row1[type_index*2+:2]*4+:4], 1'b0};
-        if (cfg_type_row2[type_index*2+:2] != cfg_type_row1[type_index*2+:2]) begin
-          pass_beats = pass_beats +
-              {7'd0, cfg_row_weight[cfg_type_row2[type_index*2+:2]*4+:4], 1'b0};
+    for (pass = 0; pass < AJK_MAX_CPASSES; pass = pass + 1) begin
+      if (pass < cfg_cpass_count) begin
+        pass_beats = pass_beats + {7'd0, cfg_row_weight[cfg_cpass_row1[pass*2+:2]*4+:4], 1'b0};
+        if (cfg_cpass_row2[pass*2+:2] != cfg_cpass_row1[pass*2+:2]) begin
+          pass_beats = pass_beats + {7'd0, cfg_row_weight[cfg_cpass_row2[pass*2+:2]*4+:4], 1'b0};
         end
       end
     end

@@ -3,13 +3,15 @@
 module ajk_seq_checker #(
     parameter int LANES              = 121,
     parameter int CLUSTER_ENABLE     = 1,
-    parameter int SOFT_OUTPUT_ENABLE = 1
+    parameter int SOFT_OUTPUT_ENABLE = 1,
+    parameter int CLU_ENGINES        = 3
 ) (
     input logic               clk,
     input logic               rst_n,
 
     input logic [7:0]         cfg_iter_cap,
     input logic               cfg_layered,
+    input logic [16*CLU_ENGINES-1:0] cfg_cpass_engine_en,
 
     input logic               host_job_valid,
     input logic [7:0]         host_job_tag,
@@ -21,6 +23,7 @@ module ajk_seq_checker #(
 
     input logic               seq_rd_valid,
     input logic               seq_rd_first_iter,
+    input logic [CLU_ENGINES-1:0] seq_rd_engine_en,
     input logic [35:0]        seq_rd_tag,
     input logic               seq_bank,
 
@@ -55,12 +58,46 @@ module ajk_seq_checker #(
     logic                  first;
     logic                  last;
     logic                  pass_last;
+    logic [AJK_CPASS_W-1:0] cpass;
+    logic                  side;
+    logic                  word;
 
     assign kind      = seq_rd_tag[AJK_TAG_KIND_LSB+:2];
     assign slot      = seq_rd_tag[AJK_TAG_SLOT_LSB+:AJK_SLOT_W];
     assign first     = seq_rd_tag[AJK_TAG_FIRST];
     assign last      = seq_rd_tag[AJK_TAG_LAST];
     assign pass_last = seq_rd_tag[AJK_TAG_PASS_LAST];
+    assign cpass     = seq_rd_tag[AJK_TAG_CPASS_LSB+:AJK_CPASS_W];
+    assign side      = seq_rd_tag[AJK_TAG_SIDE];
+    assign word      = seq_rd_tag[AJK_TAG_WORD];
+
+    // CLUSTER PASS MODEL
+    // A pass opens at its first collect beat (first slot of R1's first word) and
+    // holds its pass index and engine mask until the next pass or plain row.
+    logic                   cpass_open;
+    logic [AJK_CPASS_W-1:0] cpass_held;
+    logic [CLU_ENGINES-1:0] engine_en_held;
+    logic                   cpass_start;
+    logic [CLU_ENGINES-1:0] cpass_engines;
+
+    assign cpass_start   = seq_rd_valid && kind == AJK_KIND_COLLECT && first && !side && !word;
+    assign cpass_engines = cfg_cpass_engine_en[cpass*CLU_ENGINES+:CLU_ENGINES];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            cpass_open     <= 1'b0;
+            cpass_held     <= '0;
+            engine_en_held <= '0;
+        end else if (seq_job_take) begin
+            cpass_open <= 1'b0;
+        end else if (cpass_start) begin
+            cpass_open     <= 1'b1;
+            cpass_held     <= cpass;
+            engine_en_held <= seq_rd_engine_en;
+        end else if (seq_rd_valid && kind == AJK_KIND_PLAIN) begin
+            cpass_open <= 1'b0;
+        end
+    end
 
     // JOB MODEL
     // Checks of a job come in estimate order, so the n-th check of a job is of x(n).
@@ -327,6 +364,19 @@ module ajk_seq_checker #(
     a_no_cluster_beats: assert property (@(posedge clk) disable iff (!rst_n)
         seq_rd_valid && CLUSTER_ENABLE == 0 |-> kind == AJK_KIND_PLAIN);
 
+    // ENGINES
+    a_plain_engine0: assert property (@(posedge clk) disable iff (!rst_n)
+        seq_rd_valid && kind == AJK_KIND_PLAIN |->
+            seq_rd_engine_en == CLU_ENGINES'(1) && cpass == '0);
+
+    a_cpass_engines_enabled: assert property (@(posedge clk) disable iff (!rst_n)
+        seq_rd_valid && kind != AJK_KIND_PLAIN |->
+            (seq_rd_engine_en & ~cpass_engines) == '0 && seq_rd_engine_en[0]);
+
+    a_cpass_steady: assert property (@(posedge clk) disable iff (!rst_n)
+        seq_rd_valid && kind != AJK_KIND_PLAIN && !cpass_start |->
+            cpass_open && cpass == cpass_held && seq_rd_engine_en == engine_en_held);
+
     // SPACING
     a_plain_spacing: assert property (@(posedge clk) disable iff (!rst_n)
         seq_rd_valid && kind == AJK_KIND_PLAIN && last && prev_valid |->
@@ -369,12 +419,16 @@ module ajk_seq_checker #(
     c_emit_pass: cover property (@(posedge clk) disable iff (!rst_n)
         seq_rd_valid && kind == AJK_KIND_EMIT && pass_last);
 
+    c_shared_pass: cover property (@(posedge clk) disable iff (!rst_n)
+        seq_rd_valid && kind == AJK_KIND_EMIT && $countones(seq_rd_engine_en) > 1);
+
 endmodule
 
 bind ajk_seq ajk_seq_checker #(
     .LANES             (LANES),
     .CLUSTER_ENABLE    (CLUSTER_ENABLE),
-    .SOFT_OUTPUT_ENABLE(SOFT_OUTPUT_ENABLE)
+    .SOFT_OUTPUT_ENABLE(SOFT_OUTPUT_ENABLE),
+    .CLU_ENGINES       (CLU_ENGINES)
 ) u_seq_checker (
     .*
 );
