@@ -159,8 +159,21 @@ reported with its code.
    column.
 7. ``COL_WEIGHT``: no more than four used slots over all used rows name one
    block column.
-8. ``STORAGE``: ``BLOCK_COLS``·S ≤ 8, ``BLOCK_ROWS``·S ≤ 4, and
-   (plain rows + ``TYPES``)·S·8 ≤ 256.
+8. ``STORAGE``: ``BLOCK_COLS``·S ≤ 8, ``BLOCK_ROWS``·S ≤ 4, and the edge
+   entries of every cluster engine fit its memory, with cluster passes formed
+   as in Passes and schedules:
+
+   - engine 0: (plain rows + cluster passes + types past the sixteenth)·8·S
+     ≤ 256, where types past the sixteenth are max(0, ``TYPES`` − 16),
+   - engine e ≥ 1: (cluster passes in which engine e runs a type)·8·S
+     ≤ ⌊16/(e + 1)⌋·16.
+
+   A type past the sixteenth has no registers, so it counts here as a pass of
+   its own, and ``TYPE_COUNT`` reports it if ``STORAGE`` does not. With
+   ``CLU_ENGINES`` = 1 every type is a pass of engine 0, and the rule is the
+   one the block always had, (plain rows + ``TYPES``)·8·S ≤ 256. The limit of
+   an engine e ≥ 1 is never reached with 16 types, because each of its passes
+   holds at least e + 1 types.
 9. ``TYPE_COUNT``: ``TYPES`` ≤ 16.
 10. ``TYPE_SLOTS``: for every type t < ``TYPES``, R1 and R2 are used rows,
     its four slots are used slots of their rows, 1a ≠ 1b, 2a ≠ 2b, 1a and 2a
@@ -182,16 +195,33 @@ Passes and schedules
 --------------------
 
 The passes of an iteration are the plain rows in ascending order, then the
-cluster types in ascending order. Pass π (counted from 0 in that order)
-owns edge entries (π·S + w)·8 + k for check word w of its rows and slot k.
-A plain row keeps one message an entry. A cluster type keeps the c1 role on
-plane 0 at R1's entries and the c2 role on plane 1 at R2's entries, which
-are the same entries when R1 = R2.
+cluster passes in ascending order. The commit forms the cluster passes from
+the types:
+
+- In flooding, the types are walked in index order. A type joins the open
+  cluster pass when that pass has the same R1 and the same R2 and fewer than
+  ``CLU_ENGINES`` types. R1 and R2 are compared in order, so a type on rows
+  (1, 0) does not join a pass on rows (0, 1). Otherwise the type opens a new
+  cluster pass.
+- In layered (``DECODE.LAYERED`` = 1), every type is a cluster pass of its own.
+
+Engine e of a cluster pass runs the pass's e-th type, and an engine with no
+type in the pass is idle. Pass π, counted from 0 over the plain rows and then
+the cluster passes, owns the entries (π·S + w)·8 + k of engine 0 for check
+word w of its rows and slot k. An engine e ≥ 1 numbers its entries by its own
+passes: the n-th cluster pass (from 0) in which it runs a type owns its
+entries (n·S + w)·8 + k. A plain row keeps one message an entry. A cluster
+type keeps the c1 role on its engine's first plane at R1's entries and the
+c2 role on the second plane at R2's entries, which are the same entries when
+R1 = R2.
 
 Flooding. Every pass of iteration t reads the posteriors Λ(t−1), and
 Λ(t) = λ + Σ c(μ) over every message of iteration t.
 
-Layered (``DECODE.LAYERED`` = 1). Every pass is a layer. A layer reads the
+Every type of a flooding pass reads the same posteriors, so the grouping of
+types changes only the cycle count, never a value.
+
+Layered. Every pass is a layer, so every type is a layer of its own. A layer reads the
 posteriors as they were when it began, and when it ends
 Λ += Σ (c(μ) − c(μold)) over the layer's edges. Λ(t) is the posterior after
 the last layer of iteration t.

@@ -146,6 +146,17 @@ and writes to them are answered OKAY and ignored.
 ``PRIOR`` value −512 is used as −511. ``DAMPING`` is the fraction α in
 sixteenths. ``ITER_CAP`` may be 0, in which case only the prior check runs.
 
+Cluster type order
+~~~~~~~~~~~~~~~~~~
+
+In flooding, the commit groups up to ``CLU_ENGINES`` types into one cluster
+pass, but only types at adjacent indices with the same ``ROW1`` and the same
+``ROW2``. Software should therefore write the types of one row pair at
+adjacent indices. The grouping never changes a result, only the cycle count
+of an iteration and the edge entries that ``STORAGE`` counts, so a
+configuration can pass ``STORAGE`` with more engines, or in flooding, and
+fail it with fewer, or in layered.
+
 Register access rules
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -190,7 +201,11 @@ code  name              rule that failed
 5     ``DUPLICATE``     no two slots of a row name the same block column and monomial
 6     ``BLOCK_MONO``    at most three slots of a row name one block column
 7     ``COL_WEIGHT``    at most four slots over all rows name one block column
-8     ``STORAGE``       posterior words ≤ 8, check words ≤ 4, edge entries ≤ 256
+8     ``STORAGE``       posterior words ≤ 8, check words ≤ 4, engine 0 entries
+                        (plain rows + cluster passes + types past 16)·8·S ≤ 256,
+                        engine e ≥ 1 entries (its cluster passes)·8·S ≤
+                        ⌊16/(e + 1)⌋·16. With ``CLU_ENGINES`` = 1 this is the
+                        former (plain rows + ``TYPES``)·8·S ≤ 256
 9     ``TYPE_COUNT``    ``TYPES`` ≤ 16
 10    ``TYPE_SLOTS``    every type names two shared columns of two distinct checks
 11    ``TYPE_SHARE``    the two checks of a type share no other column

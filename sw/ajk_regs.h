@@ -17,6 +17,7 @@
 #define AJK_ID_LANES(v)         ((v) & 0xFFu)
 #define AJK_ID_CLUSTER          (1u << 8)
 #define AJK_ID_SOFT             (1u << 9)
+#define AJK_ID_ENGINES(v)       (((v) >> 10) & 0x7u)
 #define AJK_ID_MAGIC(v)         (((v) >> 16) & 0xFFFFu)
 #define AJK_ID_MAGIC_VALUE      0xA6B9u
 
