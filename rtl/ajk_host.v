@@ -114,43 +114,43 @@ module ajk_host #(
 );
 
     // RAW CONFIGURATION
-    wire [3:0]           regs_lift_l;
-    wire [3:0]           regs_lift_m;
-    wire [2:0]           regs_block_rows;
-    wire [3:0]           regs_block_cols;
-    wire [7:0]           regs_iter_cap;
-    wire [3:0]           regs_damping;
-    wire                 regs_layered;
-    wire [4:0]           regs_type_count;
-    wire [15:0]          regs_row_weight;
-    wire [8*10-1:0]      regs_prior;
-    wire [32*3-1:0]      regs_slot_bcol;
-    wire [32*4-1:0]      regs_slot_x_exp;
-    wire [32*4-1:0]      regs_slot_y_exp;
-    wire [16*2-1:0]      regs_type_row1;
-    wire [16*2-1:0]      regs_type_row2;
-    wire [16*3-1:0]      regs_type_slot1a;
-    wire [16*3-1:0]      regs_type_slot1b;
-    wire [16*3-1:0]      regs_type_slot2a;
-    wire [16*3-1:0]      regs_type_slot2b;
-    wire [16*6-1:0]      regs_type_w_rem;
-    wire [16*6-1:0]      regs_type_w_pair;
+    wire [3:0]           host_regs_lift_l;
+    wire [3:0]           host_regs_lift_m;
+    wire [2:0]           host_regs_block_rows;
+    wire [3:0]           host_regs_block_cols;
+    wire [7:0]           host_regs_iter_cap;
+    wire [3:0]           host_regs_damping;
+    wire                 host_regs_layered;
+    wire [4:0]           host_regs_type_count;
+    wire [15:0]          host_regs_row_weight;
+    wire [8*10-1:0]      host_regs_prior;
+    wire [32*3-1:0]      host_regs_slot_bcol;
+    wire [32*4-1:0]      host_regs_slot_x_exp;
+    wire [32*4-1:0]      host_regs_slot_y_exp;
+    wire [16*2-1:0]      host_regs_type_row1;
+    wire [16*2-1:0]      host_regs_type_row2;
+    wire [16*3-1:0]      host_regs_type_slot1a;
+    wire [16*3-1:0]      host_regs_type_slot1b;
+    wire [16*3-1:0]      host_regs_type_slot2a;
+    wire [16*3-1:0]      host_regs_type_slot2b;
+    wire [16*6-1:0]      host_regs_type_w_rem;
+    wire [16*6-1:0]      host_regs_type_w_pair;
 
     // COMMIT HANDSHAKE
-    wire        regs_commit_start;
-    wire        commit_done;
-    wire [3:0]  commit_error;
+    wire        host_regs_commit_start;
+    wire        host_commit_done;
+    wire [3:0]  host_commit_error;
 
     // INPUT STATE
-    wire        input_receiving;
-    wire        input_full;
+    wire        host_input_receiving;
+    wire        host_input_full;
 
     wire        unused_prot = ^{s_axil_awprot, s_axil_arprot};
 
     // IDLE
     // The output unit still reads the configuration while it packs the last
     // result, so a commit waits for it as well.
-    wire host_idle = !input_receiving && !input_full && !seq_busy && out_idle;
+    wire host_idle = !host_input_receiving && !host_input_full && !seq_busy && out_idle;
 
     // REGISTER FILE
     ajk_host_regs #(
@@ -180,33 +180,33 @@ module ajk_host #(
         .s_axil_rresp      (s_axil_rresp),
         .host_idle         (host_idle),
         .seq_busy          (seq_busy),
-        .regs_commit_start (regs_commit_start),
-        .commit_done       (commit_done),
-        .commit_error      (commit_error),
-        .regs_enable       (cfg_enable),
+        .host_regs_commit_start (host_regs_commit_start),
+        .host_commit_done       (host_commit_done),
+        .host_commit_error      (host_commit_error),
+        .host_regs_enable       (cfg_enable),
         .host_abort_valid  (host_abort_valid),
         .host_abort_tag    (host_abort_tag),
-        .regs_lift_l            (regs_lift_l),
-        .regs_lift_m            (regs_lift_m),
-        .regs_block_rows        (regs_block_rows),
-        .regs_block_cols        (regs_block_cols),
-        .regs_iter_cap          (regs_iter_cap),
-        .regs_damping           (regs_damping),
-        .regs_layered           (regs_layered),
-        .regs_type_count        (regs_type_count),
-        .regs_row_weight        (regs_row_weight),
-        .regs_prior             (regs_prior),
-        .regs_slot_bcol         (regs_slot_bcol),
-        .regs_slot_x_exp        (regs_slot_x_exp),
-        .regs_slot_y_exp        (regs_slot_y_exp),
-        .regs_type_row1         (regs_type_row1),
-        .regs_type_row2         (regs_type_row2),
-        .regs_type_slot1a       (regs_type_slot1a),
-        .regs_type_slot1b       (regs_type_slot1b),
-        .regs_type_slot2a       (regs_type_slot2a),
-        .regs_type_slot2b       (regs_type_slot2b),
-        .regs_type_w_rem        (regs_type_w_rem),
-        .regs_type_w_pair       (regs_type_w_pair)
+        .host_regs_lift_l            (host_regs_lift_l),
+        .host_regs_lift_m            (host_regs_lift_m),
+        .host_regs_block_rows        (host_regs_block_rows),
+        .host_regs_block_cols        (host_regs_block_cols),
+        .host_regs_iter_cap          (host_regs_iter_cap),
+        .host_regs_damping           (host_regs_damping),
+        .host_regs_layered           (host_regs_layered),
+        .host_regs_type_count        (host_regs_type_count),
+        .host_regs_row_weight        (host_regs_row_weight),
+        .host_regs_prior             (host_regs_prior),
+        .host_regs_slot_bcol         (host_regs_slot_bcol),
+        .host_regs_slot_x_exp        (host_regs_slot_x_exp),
+        .host_regs_slot_y_exp        (host_regs_slot_y_exp),
+        .host_regs_type_row1         (host_regs_type_row1),
+        .host_regs_type_row2         (host_regs_type_row2),
+        .host_regs_type_slot1a       (host_regs_type_slot1a),
+        .host_regs_type_slot1b       (host_regs_type_slot1b),
+        .host_regs_type_slot2a       (host_regs_type_slot2a),
+        .host_regs_type_slot2b       (host_regs_type_slot2b),
+        .host_regs_type_w_rem        (host_regs_type_w_rem),
+        .host_regs_type_w_pair       (host_regs_type_w_pair)
     );
 
     // COMMIT
@@ -217,30 +217,30 @@ module ajk_host #(
     ) u_commit (
         .clk              (clk),
         .rst_n            (rst_n),
-        .regs_commit_start(regs_commit_start),
-        .commit_done      (commit_done),
-        .commit_error     (commit_error),
-        .regs_lift_l            (regs_lift_l),
-        .regs_lift_m            (regs_lift_m),
-        .regs_block_rows        (regs_block_rows),
-        .regs_block_cols        (regs_block_cols),
-        .regs_iter_cap          (regs_iter_cap),
-        .regs_damping           (regs_damping),
-        .regs_layered           (regs_layered),
-        .regs_type_count        (regs_type_count),
-        .regs_row_weight        (regs_row_weight),
-        .regs_prior             (regs_prior),
-        .regs_slot_bcol         (regs_slot_bcol),
-        .regs_slot_x_exp        (regs_slot_x_exp),
-        .regs_slot_y_exp        (regs_slot_y_exp),
-        .regs_type_row1         (regs_type_row1),
-        .regs_type_row2         (regs_type_row2),
-        .regs_type_slot1a       (regs_type_slot1a),
-        .regs_type_slot1b       (regs_type_slot1b),
-        .regs_type_slot2a       (regs_type_slot2a),
-        .regs_type_slot2b       (regs_type_slot2b),
-        .regs_type_w_rem        (regs_type_w_rem),
-        .regs_type_w_pair       (regs_type_w_pair),
+        .host_regs_commit_start(host_regs_commit_start),
+        .host_commit_done      (host_commit_done),
+        .host_commit_error     (host_commit_error),
+        .host_regs_lift_l            (host_regs_lift_l),
+        .host_regs_lift_m            (host_regs_lift_m),
+        .host_regs_block_rows        (host_regs_block_rows),
+        .host_regs_block_cols        (host_regs_block_cols),
+        .host_regs_iter_cap          (host_regs_iter_cap),
+        .host_regs_damping           (host_regs_damping),
+        .host_regs_layered           (host_regs_layered),
+        .host_regs_type_count        (host_regs_type_count),
+        .host_regs_row_weight        (host_regs_row_weight),
+        .host_regs_prior             (host_regs_prior),
+        .host_regs_slot_bcol         (host_regs_slot_bcol),
+        .host_regs_slot_x_exp        (host_regs_slot_x_exp),
+        .host_regs_slot_y_exp        (host_regs_slot_y_exp),
+        .host_regs_type_row1         (host_regs_type_row1),
+        .host_regs_type_row2         (host_regs_type_row2),
+        .host_regs_type_slot1a       (host_regs_type_slot1a),
+        .host_regs_type_slot1b       (host_regs_type_slot1b),
+        .host_regs_type_slot2a       (host_regs_type_slot2a),
+        .host_regs_type_slot2b       (host_regs_type_slot2b),
+        .host_regs_type_w_rem        (host_regs_type_w_rem),
+        .host_regs_type_w_pair       (host_regs_type_w_pair),
         .cfg_lift_l             (cfg_lift_l),
         .cfg_lift_m             (cfg_lift_m),
         .cfg_fold2              (cfg_fold2),
@@ -297,8 +297,8 @@ module ajk_host #(
         .host_job_error    (host_job_error),
         .host_job_syndrome (host_job_syndrome),
         .seq_job_take      (seq_job_take),
-        .input_receiving   (input_receiving),
-        .input_full        (input_full)
+        .host_input_receiving   (host_input_receiving),
+        .host_input_full        (host_input_full)
     );
 
     // OUTPUT STREAMS

@@ -9,32 +9,32 @@ module ajk_host_commit #(
     input  wire                rst_n,
 
     // HANDSHAKE
-    input  wire                regs_commit_start,
-    output wire                commit_done,
-    output wire [3:0]          commit_error,
+    input  wire                host_regs_commit_start,
+    output wire                host_commit_done,
+    output wire [3:0]          host_commit_error,
 
     // RAW CONFIGURATION
-    input  wire [3:0]          regs_lift_l,
-    input  wire [3:0]          regs_lift_m,
-    input  wire [2:0]          regs_block_rows,
-    input  wire [3:0]          regs_block_cols,
-    input  wire [7:0]          regs_iter_cap,
-    input  wire [3:0]          regs_damping,
-    input  wire                regs_layered,
-    input  wire [4:0]          regs_type_count,
-    input  wire [15:0]         regs_row_weight,
-    input  wire [8*10-1:0]     regs_prior,
-    input  wire [32*3-1:0]     regs_slot_bcol,
-    input  wire [32*4-1:0]     regs_slot_x_exp,
-    input  wire [32*4-1:0]     regs_slot_y_exp,
-    input  wire [16*2-1:0]     regs_type_row1,
-    input  wire [16*2-1:0]     regs_type_row2,
-    input  wire [16*3-1:0]     regs_type_slot1a,
-    input  wire [16*3-1:0]     regs_type_slot1b,
-    input  wire [16*3-1:0]     regs_type_slot2a,
-    input  wire [16*3-1:0]     regs_type_slot2b,
-    input  wire [16*6-1:0]     regs_type_w_rem,
-    input  wire [16*6-1:0]     regs_type_w_pair,
+    input  wire [3:0]          host_regs_lift_l,
+    input  wire [3:0]          host_regs_lift_m,
+    input  wire [2:0]          host_regs_block_rows,
+    input  wire [3:0]          host_regs_block_cols,
+    input  wire [7:0]          host_regs_iter_cap,
+    input  wire [3:0]          host_regs_damping,
+    input  wire                host_regs_layered,
+    input  wire [4:0]          host_regs_type_count,
+    input  wire [15:0]         host_regs_row_weight,
+    input  wire [8*10-1:0]     host_regs_prior,
+    input  wire [32*3-1:0]     host_regs_slot_bcol,
+    input  wire [32*4-1:0]     host_regs_slot_x_exp,
+    input  wire [32*4-1:0]     host_regs_slot_y_exp,
+    input  wire [16*2-1:0]     host_regs_type_row1,
+    input  wire [16*2-1:0]     host_regs_type_row2,
+    input  wire [16*3-1:0]     host_regs_type_slot1a,
+    input  wire [16*3-1:0]     host_regs_type_slot1b,
+    input  wire [16*3-1:0]     host_regs_type_slot2a,
+    input  wire [16*3-1:0]     host_regs_type_slot2b,
+    input  wire [16*6-1:0]     host_regs_type_w_rem,
+    input  wire [16*6-1:0]     host_regs_type_w_pair,
 
     // DERIVED CONFIGURATION
     output reg  [3:0]          cfg_lift_l,
@@ -122,10 +122,10 @@ module ajk_host_commit #(
         input [3:0] a;
         input [3:0] b;
         input [3:0] n;
-        reg   [4:0] diff;
+        reg   [4:0] host_commit_diff;
         begin
-            diff    = {1'b0, a} - {1'b0, b};
-            sub_mod = diff[4] ? (diff[3:0] + n) : diff[3:0];
+            host_commit_diff    = {1'b0, a} - {1'b0, b};
+            sub_mod = host_commit_diff[4] ? (host_commit_diff[3:0] + n) : host_commit_diff[3:0];
         end
     endfunction
 
@@ -158,328 +158,328 @@ module ajk_host_commit #(
         end
     endfunction
 
-    reg  [3:0]            state_q;
-    reg  [RULES:1]        fail_q;
-    reg                   done_q;
+    reg  [3:0]            host_commit_state_q;
+    reg  [RULES:1]        host_commit_fail_q;
+    reg                   host_commit_done_q;
 
-    wire                  start = (state_q == CMT_IDLE) && regs_commit_start;
+    wire                  host_commit_start = (host_commit_state_q == CMT_IDLE) && host_regs_commit_start;
 
     // GEOMETRY
-    wire [7:0] lift_area  = regs_lift_l * regs_lift_m;
-    wire [7:0] half_area  = {1'b0, regs_lift_l[3:1]} * {4'd0, regs_lift_m};
-    wire       fold1_fits = (lift_area <= LANE_LIMIT);
-    wire       fold2_fits = !regs_lift_l[0] && (half_area <= LANE_LIMIT);
-    wire       lift_bad   = (regs_lift_l == 4'd0) || (regs_lift_l > LIFT_MAX) ||
-                            (regs_lift_m == 4'd0) || (regs_lift_m > LIFT_MAX) ||
-                            !(fold1_fits || fold2_fits);
-    wire       shape_bad  = (regs_block_rows == 3'd0) || (regs_block_rows > ROWS_MAX) ||
-                            (regs_block_cols == 4'd0) || (regs_block_cols > COLS_MAX);
+    wire [7:0] host_commit_lift_area  = host_regs_lift_l * host_regs_lift_m;
+    wire [7:0] host_commit_half_area  = {1'b0, host_regs_lift_l[3:1]} * {4'd0, host_regs_lift_m};
+    wire       host_commit_fold1_fits = (host_commit_lift_area <= LANE_LIMIT);
+    wire       host_commit_fold2_fits = !host_regs_lift_l[0] && (host_commit_half_area <= LANE_LIMIT);
+    wire       host_commit_lift_bad   = (host_regs_lift_l == 4'd0) || (host_regs_lift_l > LIFT_MAX) ||
+                            (host_regs_lift_m == 4'd0) || (host_regs_lift_m > LIFT_MAX) ||
+                            !(host_commit_fold1_fits || host_commit_fold2_fits);
+    wire       host_commit_shape_bad  = (host_regs_block_rows == 3'd0) || (host_regs_block_rows > ROWS_MAX) ||
+                            (host_regs_block_cols == 4'd0) || (host_regs_block_cols > COLS_MAX);
 
-    reg  [7:0]  area_q;
-    reg         storage_words_bad_q;
+    reg  [7:0]  host_commit_area_q;
+    reg         host_commit_storage_words_bad_q;
 
-    wire [11:0] column_total = regs_block_cols * area_q;
-    wire [10:0] row_total    = regs_block_rows * area_q;
-    wire        size_bad     = (column_total > COLUMNS_MAX) || (row_total > CHECKS_MAX);
-    wire        words_bad    = cfg_fold2 ?
-        ((regs_block_cols > 4'd4) || (regs_block_rows > 3'd2)) :
-        ((regs_block_cols > 4'd8) || (regs_block_rows > 3'd4));
+    wire [11:0] host_commit_column_total = host_regs_block_cols * host_commit_area_q;
+    wire [10:0] host_commit_row_total    = host_regs_block_rows * host_commit_area_q;
+    wire        host_commit_size_bad     = (host_commit_column_total > COLUMNS_MAX) || (host_commit_row_total > CHECKS_MAX);
+    wire        host_commit_words_bad    = cfg_fold2 ?
+        ((host_regs_block_cols > 4'd4) || (host_regs_block_rows > 3'd2)) :
+        ((host_regs_block_cols > 4'd8) || (host_regs_block_rows > 3'd4));
 
     // LANE POSITIONS
-    reg  [LANE_INDEX_W-1:0] lane_index_q;
-    reg  [3:0]              lane_pos_q;
+    reg  [LANE_INDEX_W-1:0] host_commit_lane_index_q;
+    reg  [3:0]              host_commit_lane_pos_q;
 
-    wire lane_in_use = ({1'b0, lane_index_q} < {{(LANE_INDEX_W + 1 - 7) {1'b0}}, cfg_lane_count});
-    wire lane_last   = (lane_index_q == LANE_LAST[LANE_INDEX_W-1:0]);
+    wire host_commit_lane_in_use = ({1'b0, host_commit_lane_index_q} < {{(LANE_INDEX_W + 1 - 7) {1'b0}}, cfg_lane_count});
+    wire host_commit_lane_last   = (host_commit_lane_index_q == LANE_LAST[LANE_INDEX_W-1:0]);
 
     // SLOT WALK, FETCH
-    reg  [5:0]  slot_index_q;
-    reg         slot_check_valid_q;
-    reg  [2:0]  slot_check_k_q;
-    reg         slot_check_row_used_q;
-    reg  [3:0]  slot_check_weight_q;
-    reg  [2:0]  slot_check_bcol_q;
-    reg  [3:0]  slot_check_x_q;
-    reg  [3:0]  slot_check_y_q;
+    reg  [5:0]  host_commit_slot_index_q;
+    reg         host_commit_slot_check_valid_q;
+    reg  [2:0]  host_commit_slot_check_k_q;
+    reg         host_commit_slot_check_row_used_q;
+    reg  [3:0]  host_commit_slot_check_weight_q;
+    reg  [2:0]  host_commit_slot_check_bcol_q;
+    reg  [3:0]  host_commit_slot_check_x_q;
+    reg  [3:0]  host_commit_slot_check_y_q;
 
-    wire [4:0]  slot_fetch = slot_index_q[4:0];
-    wire [1:0]  slot_fetch_row = slot_fetch[4:3];
+    wire [4:0]  host_commit_slot_fetch = host_commit_slot_index_q[4:0];
+    wire [1:0]  host_commit_slot_fetch_row = host_commit_slot_fetch[4:3];
 
     // SLOT WALK, CHECK
-    reg  [SLOT_FIELD_W-1:0] history_q [0:AJK_MAX_SLOTS-2];  // earlier slots of the row, latest first
-    reg  [1:0]              row_column_count_q [0:AJK_MAX_BLOCK_COLS-1];
-    reg  [2:0]              column_count_q  [0:AJK_MAX_BLOCK_COLS-1];
+    reg  [SLOT_FIELD_W-1:0] host_commit_history_q [0:AJK_MAX_SLOTS-2];  // earlier slots of the row, latest first
+    reg  [1:0]              host_commit_row_column_count_q [0:AJK_MAX_BLOCK_COLS-1];
+    reg  [2:0]              host_commit_column_count_q  [0:AJK_MAX_BLOCK_COLS-1];
 
-    wire [SLOT_FIELD_W-1:0] slot_field = {slot_check_y_q, slot_check_x_q, slot_check_bcol_q};
-    wire slot_used = slot_check_valid_q && slot_check_row_used_q &&
-        ({1'b0, slot_check_k_q} < slot_check_weight_q);
-    wire slot_weight_bad = slot_check_valid_q && slot_check_row_used_q && (slot_check_k_q == 3'd0) &&
-        ((slot_check_weight_q == 4'd0) || (slot_check_weight_q > WEIGHT_MAX));
-    wire slot_range_bad = slot_used && (({1'b0, slot_check_bcol_q} >= regs_block_cols) ||
-        (slot_check_x_q >= regs_lift_l) || (slot_check_y_q >= regs_lift_m));
+    wire [SLOT_FIELD_W-1:0] host_commit_slot_field = {host_commit_slot_check_y_q, host_commit_slot_check_x_q, host_commit_slot_check_bcol_q};
+    wire host_commit_slot_used = host_commit_slot_check_valid_q && host_commit_slot_check_row_used_q &&
+        ({1'b0, host_commit_slot_check_k_q} < host_commit_slot_check_weight_q);
+    wire host_commit_slot_weight_bad = host_commit_slot_check_valid_q && host_commit_slot_check_row_used_q && (host_commit_slot_check_k_q == 3'd0) &&
+        ((host_commit_slot_check_weight_q == 4'd0) || (host_commit_slot_check_weight_q > WEIGHT_MAX));
+    wire host_commit_slot_range_bad = host_commit_slot_used && (({1'b0, host_commit_slot_check_bcol_q} >= host_regs_block_cols) ||
+        (host_commit_slot_check_x_q >= host_regs_lift_l) || (host_commit_slot_check_y_q >= host_regs_lift_m));
 
-    reg  [AJK_MAX_SLOTS-2:0]      slot_duplicate_hit;
-    reg  [1:0]                    row_column_base [0:AJK_MAX_BLOCK_COLS-1];
+    reg  [AJK_MAX_SLOTS-2:0]      host_commit_slot_duplicate_hit;
+    reg  [1:0]                    host_commit_row_column_base [0:AJK_MAX_BLOCK_COLS-1];
     integer earlier;
     integer column;
 
     always @(*) begin
         for (earlier = 0; earlier < AJK_MAX_SLOTS - 1; earlier = earlier + 1) begin
-            slot_duplicate_hit[earlier] = (earlier < slot_check_k_q) && (history_q[earlier] == slot_field);
+            host_commit_slot_duplicate_hit[earlier] = (earlier < host_commit_slot_check_k_q) && (host_commit_history_q[earlier] == host_commit_slot_field);
         end
         for (column = 0; column < AJK_MAX_BLOCK_COLS; column = column + 1) begin
-            row_column_base[column] = (slot_check_k_q == 3'd0) ? 2'd0 : row_column_count_q[column];
+            host_commit_row_column_base[column] = (host_commit_slot_check_k_q == 3'd0) ? 2'd0 : host_commit_row_column_count_q[column];
         end
     end
 
-    wire       slot_duplicate_bad  = slot_used && (|slot_duplicate_hit);
-    wire       slot_mono_bad = slot_used && (row_column_base[slot_check_bcol_q] == MONO_MAX);
-    wire       slot_column_bad  = slot_used && (column_count_q[slot_check_bcol_q] == COL_WEIGHT_MAX);
+    wire       host_commit_slot_duplicate_bad  = host_commit_slot_used && (|host_commit_slot_duplicate_hit);
+    wire       host_commit_slot_mono_bad = host_commit_slot_used && (host_commit_row_column_base[host_commit_slot_check_bcol_q] == MONO_MAX);
+    wire       host_commit_slot_column_bad  = host_commit_slot_used && (host_commit_column_count_q[host_commit_slot_check_bcol_q] == COL_WEIGHT_MAX);
 
-    wire       slot_word_off = cfg_fold2 && slot_check_x_q[0];
-    wire [3:0] slot_quotient = cfg_fold2 ? {1'b0, slot_check_x_q[3:1]} : slot_check_x_q;
-    wire [6:0] slot_group    = {3'd0, slot_quotient} * {3'd0, regs_lift_m};
+    wire       host_commit_slot_word_off = cfg_fold2 && host_commit_slot_check_x_q[0];
+    wire [3:0] host_commit_slot_quotient = cfg_fold2 ? {1'b0, host_commit_slot_check_x_q[3:1]} : host_commit_slot_check_x_q;
+    wire [6:0] host_commit_slot_group    = {3'd0, host_commit_slot_quotient} * {3'd0, host_regs_lift_m};
 
     // TYPE WALK
-    reg  [3:0]              type_index_q;
-    reg                     type_used_q;
-    reg  [1:0]              type_row1_q;
-    reg  [1:0]              type_row2_q;
-    reg  [2:0]              type_1a_q;
-    reg  [2:0]              type_1b_q;
-    reg  [2:0]              type_2a_q;
-    reg  [2:0]              type_2b_q;
-    reg  [ROW_FIELDS_W-1:0] type_row1_slots_q;
-    reg  [ROW_FIELDS_W-1:0] type_row2_slots_q;
-    reg  [3:0]              type_weight1_q;
-    reg  [3:0]              type_weight2_q;
-    reg                     type_rows_used_q;
-    reg  [3:0]              delta_x_q;
-    reg  [3:0]              delta_y_q;
-    reg  [2:0]              share_k1_q;
-    reg  [AJK_MAX_BLOCK_ROWS-1:0] named_q;
+    reg  [3:0]              host_commit_type_index_q;
+    reg                     host_commit_type_used_q;
+    reg  [1:0]              host_commit_type_row1_q;
+    reg  [1:0]              host_commit_type_row2_q;
+    reg  [2:0]              host_commit_type_1a_q;
+    reg  [2:0]              host_commit_type_1b_q;
+    reg  [2:0]              host_commit_type_2a_q;
+    reg  [2:0]              host_commit_type_2b_q;
+    reg  [ROW_FIELDS_W-1:0] host_commit_type_row1_slots_q;
+    reg  [ROW_FIELDS_W-1:0] host_commit_type_row2_slots_q;
+    reg  [3:0]              host_commit_type_weight1_q;
+    reg  [3:0]              host_commit_type_weight2_q;
+    reg                     host_commit_type_rows_used_q;
+    reg  [3:0]              host_commit_delta_x_q;
+    reg  [3:0]              host_commit_delta_y_q;
+    reg  [2:0]              host_commit_share_k1_q;
+    reg  [AJK_MAX_BLOCK_ROWS-1:0] host_commit_named_q;
 
     // raw slot fields in row-major order
-    wire [SLOT_FIELD_W*SLOTS-1:0] slot_fields;
+    wire [SLOT_FIELD_W*SLOTS-1:0] host_commit_slot_fields;
     genvar slot;
     generate
         for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot_fields
-            assign slot_fields[slot*SLOT_FIELD_W+:SLOT_FIELD_W] = {
-                regs_slot_y_exp[slot*4+:4], regs_slot_x_exp[slot*4+:4], regs_slot_bcol[slot*3+:3]
+            assign host_commit_slot_fields[slot*SLOT_FIELD_W+:SLOT_FIELD_W] = {
+                host_regs_slot_y_exp[slot*4+:4], host_regs_slot_x_exp[slot*4+:4], host_regs_slot_bcol[slot*3+:3]
             };
         end
     endgenerate
 
-    wire [1:0] fetch_row1 = regs_type_row1[type_index_q*2+:2];
-    wire [1:0] fetch_row2 = regs_type_row2[type_index_q*2+:2];
+    wire [1:0] host_commit_fetch_row1 = host_regs_type_row1[host_commit_type_index_q*2+:2];
+    wire [1:0] host_commit_fetch_row2 = host_regs_type_row2[host_commit_type_index_q*2+:2];
 
-    reg  [SLOT_FIELD_W-1:0] pair_1a_q;
-    reg  [SLOT_FIELD_W-1:0] pair_1b_q;
-    reg  [SLOT_FIELD_W-1:0] pair_2a_q;
-    reg  [SLOT_FIELD_W-1:0] pair_2b_q;
+    reg  [SLOT_FIELD_W-1:0] host_commit_pair_1a_q;
+    reg  [SLOT_FIELD_W-1:0] host_commit_pair_1b_q;
+    reg  [SLOT_FIELD_W-1:0] host_commit_pair_2a_q;
+    reg  [SLOT_FIELD_W-1:0] host_commit_pair_2b_q;
 
-    wire [3:0] delta_x_a = sub_mod(pair_1a_q[6:3], pair_2a_q[6:3], regs_lift_l);
-    wire [3:0] delta_y_a = sub_mod(pair_1a_q[10:7], pair_2a_q[10:7], regs_lift_m);
-    wire [3:0] delta_x_b = sub_mod(pair_1b_q[6:3], pair_2b_q[6:3], regs_lift_l);
-    wire [3:0] delta_y_b = sub_mod(pair_1b_q[10:7], pair_2b_q[10:7], regs_lift_m);
+    wire [3:0] host_commit_delta_x_a = sub_mod(host_commit_pair_1a_q[6:3], host_commit_pair_2a_q[6:3], host_regs_lift_l);
+    wire [3:0] host_commit_delta_y_a = sub_mod(host_commit_pair_1a_q[10:7], host_commit_pair_2a_q[10:7], host_regs_lift_m);
+    wire [3:0] host_commit_delta_x_b = sub_mod(host_commit_pair_1b_q[6:3], host_commit_pair_2b_q[6:3], host_regs_lift_l);
+    wire [3:0] host_commit_delta_y_b = sub_mod(host_commit_pair_1b_q[10:7], host_commit_pair_2b_q[10:7], host_regs_lift_m);
 
-    wire type_slots_good = type_rows_used_q &&
-        ({1'b0, type_1a_q} < type_weight1_q) && ({1'b0, type_1b_q} < type_weight1_q) &&
-        ({1'b0, type_2a_q} < type_weight2_q) && ({1'b0, type_2b_q} < type_weight2_q) &&
-        (type_1a_q != type_1b_q) && (type_2a_q != type_2b_q) &&
-        (pair_1a_q[2:0] == pair_2a_q[2:0]) && (pair_1b_q[2:0] == pair_2b_q[2:0]) &&
-        (delta_x_a == delta_x_b) && (delta_y_a == delta_y_b) &&
-        ((type_row1_q != type_row2_q) || (delta_x_a != 4'd0) || (delta_y_a != 4'd0));
-    wire type_slots_bad = type_used_q && !type_slots_good;
+    wire host_commit_type_slots_good = host_commit_type_rows_used_q &&
+        ({1'b0, host_commit_type_1a_q} < host_commit_type_weight1_q) && ({1'b0, host_commit_type_1b_q} < host_commit_type_weight1_q) &&
+        ({1'b0, host_commit_type_2a_q} < host_commit_type_weight2_q) && ({1'b0, host_commit_type_2b_q} < host_commit_type_weight2_q) &&
+        (host_commit_type_1a_q != host_commit_type_1b_q) && (host_commit_type_2a_q != host_commit_type_2b_q) &&
+        (host_commit_pair_1a_q[2:0] == host_commit_pair_2a_q[2:0]) && (host_commit_pair_1b_q[2:0] == host_commit_pair_2b_q[2:0]) &&
+        (host_commit_delta_x_a == host_commit_delta_x_b) && (host_commit_delta_y_a == host_commit_delta_y_b) &&
+        ((host_commit_type_row1_q != host_commit_type_row2_q) || (host_commit_delta_x_a != 4'd0) || (host_commit_delta_y_a != 4'd0));
+    wire host_commit_type_slots_bad = host_commit_type_used_q && !host_commit_type_slots_good;
 
-    wire       xchg_word_off = cfg_fold2 && delta_x_q[0];
-    wire [3:0] xchg_quotient = cfg_fold2 ? {1'b0, delta_x_q[3:1]} : delta_x_q;
-    wire       xchg_load     = (state_q == CMT_TYPE_SHARE) && (share_k1_q == 3'd0);
-    wire [6:0] xchg_group    = {3'd0, xchg_quotient} * {3'd0, regs_lift_m};
+    wire       host_commit_xchg_word_off = cfg_fold2 && host_commit_delta_x_q[0];
+    wire [3:0] host_commit_xchg_quotient = cfg_fold2 ? {1'b0, host_commit_delta_x_q[3:1]} : host_commit_delta_x_q;
+    wire       host_commit_xchg_load     = (host_commit_state_q == CMT_TYPE_SHARE) && (host_commit_share_k1_q == 3'd0);
+    wire [6:0] host_commit_xchg_group    = {3'd0, host_commit_xchg_quotient} * {3'd0, host_regs_lift_m};
 
     // repeat against every earlier type
-    reg  [AJK_MAX_TYPES-1:0] repeat_hit;
+    reg  [AJK_MAX_TYPES-1:0] host_commit_repeat_hit;
     integer other;
 
     always @(*) begin
         for (other = 0; other < AJK_MAX_TYPES; other = other + 1) begin
-            repeat_hit[other] = (other < type_index_q) && (
-                type_equal(type_row1_q, type_row2_q, type_1a_q, type_1b_q, type_2a_q, type_2b_q,
-                           regs_type_row1[other*2+:2], regs_type_row2[other*2+:2],
-                           regs_type_slot1a[other*3+:3], regs_type_slot1b[other*3+:3],
-                           regs_type_slot2a[other*3+:3], regs_type_slot2b[other*3+:3]) ||
-                type_equal(type_row1_q, type_row2_q, type_1a_q, type_1b_q, type_2a_q, type_2b_q,
-                           regs_type_row2[other*2+:2], regs_type_row1[other*2+:2],
-                           regs_type_slot2a[other*3+:3], regs_type_slot2b[other*3+:3],
-                           regs_type_slot1a[other*3+:3], regs_type_slot1b[other*3+:3]));
+            host_commit_repeat_hit[other] = (other < host_commit_type_index_q) && (
+                type_equal(host_commit_type_row1_q, host_commit_type_row2_q, host_commit_type_1a_q, host_commit_type_1b_q, host_commit_type_2a_q, host_commit_type_2b_q,
+                           host_regs_type_row1[other*2+:2], host_regs_type_row2[other*2+:2],
+                           host_regs_type_slot1a[other*3+:3], host_regs_type_slot1b[other*3+:3],
+                           host_regs_type_slot2a[other*3+:3], host_regs_type_slot2b[other*3+:3]) ||
+                type_equal(host_commit_type_row1_q, host_commit_type_row2_q, host_commit_type_1a_q, host_commit_type_1b_q, host_commit_type_2a_q, host_commit_type_2b_q,
+                           host_regs_type_row2[other*2+:2], host_regs_type_row1[other*2+:2],
+                           host_regs_type_slot2a[other*3+:3], host_regs_type_slot2b[other*3+:3],
+                           host_regs_type_slot1a[other*3+:3], host_regs_type_slot1b[other*3+:3]));
         end
     end
 
-    wire type_repeat_bad = type_used_q && (|repeat_hit);
+    wire host_commit_type_repeat_bad = host_commit_type_used_q && (|host_commit_repeat_hit);
 
     // shared columns of the two checks, one slot of R1 against every slot of R2
     // (the slots of R1 shift down one a cycle, so slot k1 is always at the bottom)
-    wire [SLOT_FIELD_W-1:0] share_slot1   = type_row1_slots_q[SLOT_FIELD_W-1:0];
-    wire                    share_used1 = ({1'b0, share_k1_q} < type_weight1_q);
-    reg  [AJK_MAX_SLOTS-1:0] share_hit;
-    reg  [SLOT_FIELD_W-1:0]  share_slot2;
+    wire [SLOT_FIELD_W-1:0] host_commit_share_slot1   = host_commit_type_row1_slots_q[SLOT_FIELD_W-1:0];
+    wire                    host_commit_share_used1 = ({1'b0, host_commit_share_k1_q} < host_commit_type_weight1_q);
+    reg  [AJK_MAX_SLOTS-1:0] host_commit_share_hit;
+    reg  [SLOT_FIELD_W-1:0]  host_commit_share_slot2;
     integer k2;
 
     always @(*) begin
-        share_slot2 = {SLOT_FIELD_W{1'b0}};
+        host_commit_share_slot2 = {SLOT_FIELD_W{1'b0}};
         for (k2 = 0; k2 < AJK_MAX_SLOTS; k2 = k2 + 1) begin
-            share_slot2 = type_row2_slots_q[k2*SLOT_FIELD_W+:SLOT_FIELD_W];
-            share_hit[k2] = (k2 < type_weight2_q) && (share_slot1[2:0] == share_slot2[2:0]) &&
-                (sub_mod(share_slot1[6:3], share_slot2[6:3], regs_lift_l) == delta_x_q) &&
-                (sub_mod(share_slot1[10:7], share_slot2[10:7], regs_lift_m) == delta_y_q) &&
-                !(((share_k1_q == type_1a_q) && (k2[2:0] == type_2a_q)) ||
-                  ((share_k1_q == type_1b_q) && (k2[2:0] == type_2b_q)));
+            host_commit_share_slot2 = host_commit_type_row2_slots_q[k2*SLOT_FIELD_W+:SLOT_FIELD_W];
+            host_commit_share_hit[k2] = (k2 < host_commit_type_weight2_q) && (host_commit_share_slot1[2:0] == host_commit_share_slot2[2:0]) &&
+                (sub_mod(host_commit_share_slot1[6:3], host_commit_share_slot2[6:3], host_regs_lift_l) == host_commit_delta_x_q) &&
+                (sub_mod(host_commit_share_slot1[10:7], host_commit_share_slot2[10:7], host_regs_lift_m) == host_commit_delta_y_q) &&
+                !(((host_commit_share_k1_q == host_commit_type_1a_q) && (k2[2:0] == host_commit_type_2a_q)) ||
+                  ((host_commit_share_k1_q == host_commit_type_1b_q) && (k2[2:0] == host_commit_type_2b_q)));
         end
     end
 
-    wire type_share_bad = type_used_q && share_used1 && (|share_hit);
+    wire host_commit_type_share_bad = host_commit_type_used_q && host_commit_share_used1 && (|host_commit_share_hit);
 
     // PLAIN ROWS AND RESULT
-    reg  [AJK_MAX_BLOCK_ROWS-1:0] rows_used;
+    reg  [AJK_MAX_BLOCK_ROWS-1:0] host_commit_rows_used;
     integer row;
 
     always @(*) begin
         for (row = 0; row < AJK_MAX_BLOCK_ROWS; row = row + 1) begin
-            rows_used[row] = (row < regs_block_rows);
+            host_commit_rows_used[row] = (row < host_regs_block_rows);
         end
     end
 
-    wire [AJK_MAX_BLOCK_ROWS-1:0] plain_rows  = rows_used & ~named_q;
-    wire [2:0]                    plain_count = {2'd0, plain_rows[0]} + {2'd0, plain_rows[1]} +
-                                                {2'd0, plain_rows[2]} + {2'd0, plain_rows[3]};
-    wire [4:0]                    type_count  = HAS_CLUSTER ? regs_type_count : 5'd0;
+    wire [AJK_MAX_BLOCK_ROWS-1:0] host_commit_plain_rows  = host_commit_rows_used & ~host_commit_named_q;
+    wire [2:0]                    host_commit_plain_count = {2'd0, host_commit_plain_rows[0]} + {2'd0, host_commit_plain_rows[1]} +
+                                                {2'd0, host_commit_plain_rows[2]} + {2'd0, host_commit_plain_rows[3]};
+    wire [4:0]                    host_commit_type_count  = HAS_CLUSTER ? host_regs_type_count : 5'd0;
 
     // CLUSTER PASSES
     // One type a cycle. A flooding type joins the open pass on the same ordered
     // row pair while the pass has a free engine, and otherwise opens a new pass.
-    reg  [AJK_TYPE_W-1:0]       group_type_q;
-    reg  [AJK_ROW_W-1:0]        group_row1_q;
-    reg  [AJK_ROW_W-1:0]        group_row2_q;
-    reg  [ENGINE_W-1:0]         group_fill_q;                         // types in the open pass
-    reg  [AJK_TYPE_CNT_W-1:0]   group_passes_q [0:AJK_MAX_ENGINES-1];  // passes of every engine
+    reg  [AJK_TYPE_W-1:0]       host_commit_group_type_q;
+    reg  [AJK_ROW_W-1:0]        host_commit_group_row1_q;
+    reg  [AJK_ROW_W-1:0]        host_commit_group_row2_q;
+    reg  [ENGINE_W-1:0]         host_commit_group_fill_q;                         // types in the open pass
+    reg  [AJK_TYPE_CNT_W-1:0]   host_commit_group_passes_q [0:AJK_MAX_ENGINES-1];  // passes of every engine
 
-    wire [AJK_ROW_W-1:0]        group_row1  = regs_type_row1[group_type_q*AJK_ROW_W+:AJK_ROW_W];
-    wire [AJK_ROW_W-1:0]        group_row2  = regs_type_row2[group_type_q*AJK_ROW_W+:AJK_ROW_W];
-    wire                        group_valid = HAS_CLUSTER && (state_q == CMT_GROUP) &&
-                                              ({1'b0, group_type_q} < regs_type_count);
-    wire                        group_join  = !regs_layered && (group_fill_q != {ENGINE_W{1'b0}}) &&
-                                              (group_fill_q < ENGINES) &&
-                                              (group_row1 == group_row1_q) &&
-                                              (group_row2 == group_row2_q);
-    wire [ENGINE_INDEX_W-1:0]   group_engine = group_join ? group_fill_q[ENGINE_INDEX_W-1:0] :
+    wire [AJK_ROW_W-1:0]        host_commit_group_row1  = host_regs_type_row1[host_commit_group_type_q*AJK_ROW_W+:AJK_ROW_W];
+    wire [AJK_ROW_W-1:0]        host_commit_group_row2  = host_regs_type_row2[host_commit_group_type_q*AJK_ROW_W+:AJK_ROW_W];
+    wire                        host_commit_group_valid = HAS_CLUSTER && (host_commit_state_q == CMT_GROUP) &&
+                                              ({1'b0, host_commit_group_type_q} < host_regs_type_count);
+    wire                        host_commit_group_join  = !host_regs_layered && (host_commit_group_fill_q != {ENGINE_W{1'b0}}) &&
+                                              (host_commit_group_fill_q < ENGINES) &&
+                                              (host_commit_group_row1 == host_commit_group_row1_q) &&
+                                              (host_commit_group_row2 == host_commit_group_row2_q);
+    wire [ENGINE_INDEX_W-1:0]   host_commit_group_engine = host_commit_group_join ? host_commit_group_fill_q[ENGINE_INDEX_W-1:0] :
                                                             {ENGINE_INDEX_W{1'b0}};
-    wire [AJK_CPASS_W-1:0]      group_pass   = cfg_cpass_count[AJK_CPASS_W-1:0] -
-                                               {{(AJK_CPASS_W - 1) {1'b0}}, group_join};
-    wire [AJK_TYPE_CNT_W-1:0]   group_engine_pass = group_passes_q[group_engine];
-    wire [AJK_TYPE_CNT_W-1:0]   group_base_unit = (group_engine == {ENGINE_INDEX_W{1'b0}}) ?
-        ({2'd0, cfg_plain_count} + {1'b0, group_pass}) : group_engine_pass;
-    wire [AJK_ENTRY_W-1:0]      group_base = cfg_fold2 ? {group_base_unit[3:0], 4'd0} :
-                                                         {group_base_unit[4:0], 3'd0};
+    wire [AJK_CPASS_W-1:0]      host_commit_group_pass   = cfg_cpass_count[AJK_CPASS_W-1:0] -
+                                               {{(AJK_CPASS_W - 1) {1'b0}}, host_commit_group_join};
+    wire [AJK_TYPE_CNT_W-1:0]   host_commit_group_engine_pass = host_commit_group_passes_q[host_commit_group_engine];
+    wire [AJK_TYPE_CNT_W-1:0]   host_commit_group_base_unit = (host_commit_group_engine == {ENGINE_INDEX_W{1'b0}}) ?
+        ({2'd0, cfg_plain_count} + {1'b0, host_commit_group_pass}) : host_commit_group_engine_pass;
+    wire [AJK_ENTRY_W-1:0]      host_commit_group_base = cfg_fold2 ? {host_commit_group_base_unit[3:0], 4'd0} :
+                                                         {host_commit_group_base_unit[4:0], 3'd0};
 
     // STORAGE
     // Types past the sixteenth have no registers, so each counts as a pass of
     // engine 0 here and TYPE_COUNT reports them if nothing else fails first.
-    wire [3:0] type_extra = (type_count > TYPES_MAX) ? (type_count[3:0] - TYPES_MAX[3:0]) : 4'd0;
-    wire [5:0] engine0_units = {3'd0, cfg_plain_count} + {1'b0, group_passes_q[0]} +
-                               {2'd0, type_extra};
-    wire [9:0] engine0_entries = cfg_fold2 ? {engine0_units, 4'd0} : {1'b0, engine0_units, 3'd0};
+    wire [3:0] host_commit_type_extra = (host_commit_type_count > TYPES_MAX) ? (host_commit_type_count[3:0] - TYPES_MAX[3:0]) : 4'd0;
+    wire [5:0] host_commit_engine0_units = {3'd0, cfg_plain_count} + {1'b0, host_commit_group_passes_q[0]} +
+                               {2'd0, host_commit_type_extra};
+    wire [9:0] host_commit_engine0_entries = cfg_fold2 ? {host_commit_engine0_units, 4'd0} : {1'b0, host_commit_engine0_units, 3'd0};
 
-    reg [CLU_ENGINES-1:0] entries_bad;
-    reg [9:0]             engine_entries;
+    reg [CLU_ENGINES-1:0] host_commit_entries_bad;
+    reg [9:0]             host_commit_engine_entries;
     integer engine;
 
     always @(*) begin
-        entries_bad[0] = (engine0_entries > ENGINE0_DEPTH);
-        engine_entries = 10'd0;
+        host_commit_entries_bad[0] = (host_commit_engine0_entries > ENGINE0_DEPTH);
+        host_commit_engine_entries = 10'd0;
         for (engine = 1; engine < CLU_ENGINES; engine = engine + 1) begin
-            engine_entries = cfg_fold2 ? {1'b0, group_passes_q[engine], 4'd0} :
-                                         {2'd0, group_passes_q[engine], 3'd0};
-            entries_bad[engine] = ({22'd0, engine_entries} > engine_depth(engine));
+            host_commit_engine_entries = cfg_fold2 ? {1'b0, host_commit_group_passes_q[engine], 4'd0} :
+                                         {2'd0, host_commit_group_passes_q[engine], 3'd0};
+            host_commit_entries_bad[engine] = ({22'd0, host_commit_engine_entries} > engine_depth(engine));
         end
     end
 
-    wire passes_bad = |entries_bad;
+    wire host_commit_passes_bad = |host_commit_entries_bad;
 
-    reg  [3:0] first_error;
+    reg  [3:0] host_commit_first_error;
     integer rule;
 
     always @(*) begin
-        first_error = AJK_ERR_NONE;
+        host_commit_first_error = AJK_ERR_NONE;
         for (rule = RULES; rule >= 1; rule = rule - 1) begin
-            if (fail_q[rule]) first_error = rule[3:0];
+            if (host_commit_fail_q[rule]) host_commit_first_error = rule[3:0];
         end
     end
 
     // SEQUENCE
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            state_q      <= CMT_IDLE;
-            lane_index_q <= {LANE_INDEX_W{1'b0}};
-            slot_index_q <= 6'd0;
-            type_index_q <= 4'd0;
-            share_k1_q   <= 3'd0;
-            done_q       <= 1'b0;
+            host_commit_state_q      <= CMT_IDLE;
+            host_commit_lane_index_q <= {LANE_INDEX_W{1'b0}};
+            host_commit_slot_index_q <= 6'd0;
+            host_commit_type_index_q <= 4'd0;
+            host_commit_share_k1_q   <= 3'd0;
+            host_commit_done_q       <= 1'b0;
         end else begin
-            done_q <= 1'b0;
-            case (state_q)
+            host_commit_done_q <= 1'b0;
+            case (host_commit_state_q)
                 CMT_IDLE: begin
-                    if (regs_commit_start) state_q <= CMT_GEOMETRY;
+                    if (host_regs_commit_start) host_commit_state_q <= CMT_GEOMETRY;
                 end
                 CMT_GEOMETRY: begin
-                    state_q <= CMT_SIZE;
+                    host_commit_state_q <= CMT_SIZE;
                 end
                 CMT_SIZE: begin
-                    state_q      <= CMT_LANE;
-                    lane_index_q <= {LANE_INDEX_W{1'b0}};
+                    host_commit_state_q      <= CMT_LANE;
+                    host_commit_lane_index_q <= {LANE_INDEX_W{1'b0}};
                 end
                 CMT_LANE: begin
-                    lane_index_q <= lane_index_q + 1'b1;
-                    if (lane_last) begin
-                        state_q      <= CMT_SLOT;
-                        slot_index_q <= 6'd0;
+                    host_commit_lane_index_q <= host_commit_lane_index_q + 1'b1;
+                    if (host_commit_lane_last) begin
+                        host_commit_state_q      <= CMT_SLOT;
+                        host_commit_slot_index_q <= 6'd0;
                     end
                 end
                 CMT_SLOT: begin
-                    slot_index_q <= slot_index_q + 1'b1;
-                    if (slot_index_q[5]) begin
-                        state_q      <= CMT_TYPE_FETCH;
-                        type_index_q <= 4'd0;
+                    host_commit_slot_index_q <= host_commit_slot_index_q + 1'b1;
+                    if (host_commit_slot_index_q[5]) begin
+                        host_commit_state_q      <= CMT_TYPE_FETCH;
+                        host_commit_type_index_q <= 4'd0;
                     end
                 end
                 CMT_TYPE_FETCH: begin
-                    state_q <= CMT_TYPE_SLOTS;
+                    host_commit_state_q <= CMT_TYPE_SLOTS;
                 end
                 CMT_TYPE_SLOTS: begin
-                    state_q <= CMT_TYPE_CHECK;
+                    host_commit_state_q <= CMT_TYPE_CHECK;
                 end
                 CMT_TYPE_CHECK: begin
-                    state_q    <= CMT_TYPE_SHARE;
-                    share_k1_q <= 3'd0;
+                    host_commit_state_q    <= CMT_TYPE_SHARE;
+                    host_commit_share_k1_q <= 3'd0;
                 end
                 CMT_TYPE_SHARE: begin
-                    share_k1_q <= share_k1_q + 1'b1;
-                    if (&share_k1_q) begin
-                        type_index_q <= type_index_q + 1'b1;
-                        state_q <= (&type_index_q) ? CMT_PLAIN : CMT_TYPE_FETCH;
+                    host_commit_share_k1_q <= host_commit_share_k1_q + 1'b1;
+                    if (&host_commit_share_k1_q) begin
+                        host_commit_type_index_q <= host_commit_type_index_q + 1'b1;
+                        host_commit_state_q <= (&host_commit_type_index_q) ? CMT_PLAIN : CMT_TYPE_FETCH;
                     end
                 end
                 CMT_PLAIN: begin
-                    state_q <= CMT_GROUP;
+                    host_commit_state_q <= CMT_GROUP;
                 end
                 CMT_GROUP: begin
-                    if (&group_type_q) state_q <= CMT_RESULT;
+                    if (&host_commit_group_type_q) host_commit_state_q <= CMT_RESULT;
                 end
                 CMT_RESULT: begin
-                    state_q <= CMT_IDLE;
-                    done_q  <= 1'b1;
+                    host_commit_state_q <= CMT_IDLE;
+                    host_commit_done_q  <= 1'b1;
                 end
                 default: begin
-                    state_q <= CMT_IDLE;
+                    host_commit_state_q <= CMT_IDLE;
                 end
             endcase
         end
@@ -490,165 +490,165 @@ module ajk_host_commit #(
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            fail_q              <= {RULES{1'b0}};
-            area_q              <= 8'd0;
-            storage_words_bad_q <= 1'b0;
-            lane_pos_q          <= 4'd0;
-            slot_check_valid_q      <= 1'b0;
-            slot_check_k_q          <= 3'd0;
-            slot_check_row_used_q   <= 1'b0;
-            slot_check_weight_q     <= 4'd0;
-            slot_check_bcol_q       <= 3'd0;
-            slot_check_x_q          <= 4'd0;
-            slot_check_y_q          <= 4'd0;
-            type_used_q           <= 1'b0;
-            type_row1_q           <= 2'd0;
-            type_row2_q           <= 2'd0;
-            type_1a_q             <= 3'd0;
-            type_1b_q             <= 3'd0;
-            type_2a_q             <= 3'd0;
-            type_2b_q             <= 3'd0;
-            type_row1_slots_q    <= {ROW_FIELDS_W{1'b0}};
-            type_row2_slots_q    <= {ROW_FIELDS_W{1'b0}};
-            type_weight1_q        <= 4'd0;
-            type_weight2_q        <= 4'd0;
-            type_rows_used_q      <= 1'b0;
-            pair_1a_q             <= {SLOT_FIELD_W{1'b0}};
-            pair_1b_q             <= {SLOT_FIELD_W{1'b0}};
-            pair_2a_q             <= {SLOT_FIELD_W{1'b0}};
-            pair_2b_q             <= {SLOT_FIELD_W{1'b0}};
-            delta_x_q           <= 4'd0;
-            delta_y_q           <= 4'd0;
-            named_q             <= {AJK_MAX_BLOCK_ROWS{1'b0}};
-            group_type_q        <= {AJK_TYPE_W{1'b0}};
-            group_row1_q        <= {AJK_ROW_W{1'b0}};
-            group_row2_q        <= {AJK_ROW_W{1'b0}};
-            group_fill_q        <= {ENGINE_W{1'b0}};
+            host_commit_fail_q              <= {RULES{1'b0}};
+            host_commit_area_q              <= 8'd0;
+            host_commit_storage_words_bad_q <= 1'b0;
+            host_commit_lane_pos_q          <= 4'd0;
+            host_commit_slot_check_valid_q      <= 1'b0;
+            host_commit_slot_check_k_q          <= 3'd0;
+            host_commit_slot_check_row_used_q   <= 1'b0;
+            host_commit_slot_check_weight_q     <= 4'd0;
+            host_commit_slot_check_bcol_q       <= 3'd0;
+            host_commit_slot_check_x_q          <= 4'd0;
+            host_commit_slot_check_y_q          <= 4'd0;
+            host_commit_type_used_q           <= 1'b0;
+            host_commit_type_row1_q           <= 2'd0;
+            host_commit_type_row2_q           <= 2'd0;
+            host_commit_type_1a_q             <= 3'd0;
+            host_commit_type_1b_q             <= 3'd0;
+            host_commit_type_2a_q             <= 3'd0;
+            host_commit_type_2b_q             <= 3'd0;
+            host_commit_type_row1_slots_q    <= {ROW_FIELDS_W{1'b0}};
+            host_commit_type_row2_slots_q    <= {ROW_FIELDS_W{1'b0}};
+            host_commit_type_weight1_q        <= 4'd0;
+            host_commit_type_weight2_q        <= 4'd0;
+            host_commit_type_rows_used_q      <= 1'b0;
+            host_commit_pair_1a_q             <= {SLOT_FIELD_W{1'b0}};
+            host_commit_pair_1b_q             <= {SLOT_FIELD_W{1'b0}};
+            host_commit_pair_2a_q             <= {SLOT_FIELD_W{1'b0}};
+            host_commit_pair_2b_q             <= {SLOT_FIELD_W{1'b0}};
+            host_commit_delta_x_q           <= 4'd0;
+            host_commit_delta_y_q           <= 4'd0;
+            host_commit_named_q             <= {AJK_MAX_BLOCK_ROWS{1'b0}};
+            host_commit_group_type_q        <= {AJK_TYPE_W{1'b0}};
+            host_commit_group_row1_q        <= {AJK_ROW_W{1'b0}};
+            host_commit_group_row2_q        <= {AJK_ROW_W{1'b0}};
+            host_commit_group_fill_q        <= {ENGINE_W{1'b0}};
             for (index = 0; index < AJK_MAX_ENGINES; index = index + 1) begin
-                group_passes_q[index] <= {AJK_TYPE_CNT_W{1'b0}};
+                host_commit_group_passes_q[index] <= {AJK_TYPE_CNT_W{1'b0}};
             end
             for (index = 0; index < AJK_MAX_SLOTS - 1; index = index + 1) begin
-                history_q[index] <= {SLOT_FIELD_W{1'b0}};
+                host_commit_history_q[index] <= {SLOT_FIELD_W{1'b0}};
             end
             for (index = 0; index < AJK_MAX_BLOCK_COLS; index = index + 1) begin
-                row_column_count_q[index] <= 2'd0;
-                column_count_q[index]  <= 3'd0;
+                host_commit_row_column_count_q[index] <= 2'd0;
+                host_commit_column_count_q[index]  <= 3'd0;
             end
         end else begin
-            if (start) begin
-                fail_q       <= {RULES{1'b0}};
-                named_q      <= {AJK_MAX_BLOCK_ROWS{1'b0}};
-                group_type_q <= {AJK_TYPE_W{1'b0}};
-                group_fill_q <= {ENGINE_W{1'b0}};
+            if (host_commit_start) begin
+                host_commit_fail_q       <= {RULES{1'b0}};
+                host_commit_named_q      <= {AJK_MAX_BLOCK_ROWS{1'b0}};
+                host_commit_group_type_q <= {AJK_TYPE_W{1'b0}};
+                host_commit_group_fill_q <= {ENGINE_W{1'b0}};
                 for (index = 0; index < AJK_MAX_ENGINES; index = index + 1) begin
-                    group_passes_q[index] <= {AJK_TYPE_CNT_W{1'b0}};
+                    host_commit_group_passes_q[index] <= {AJK_TYPE_CNT_W{1'b0}};
                 end
                 for (index = 0; index < AJK_MAX_BLOCK_COLS; index = index + 1) begin
-                    column_count_q[index] <= 3'd0;
+                    host_commit_column_count_q[index] <= 3'd0;
                 end
             end
 
             // geometry, size and words
-            if (state_q == CMT_GEOMETRY) begin
-                area_q                    <= lift_area;
-                fail_q[AJK_ERR_LIFT]      <= lift_bad;
-                fail_q[AJK_ERR_SHAPE]     <= shape_bad;
+            if (host_commit_state_q == CMT_GEOMETRY) begin
+                host_commit_area_q                    <= host_commit_lift_area;
+                host_commit_fail_q[AJK_ERR_LIFT]      <= host_commit_lift_bad;
+                host_commit_fail_q[AJK_ERR_SHAPE]     <= host_commit_shape_bad;
             end
-            if (state_q == CMT_SIZE) begin
-                fail_q[AJK_ERR_SIZE] <= size_bad;
-                storage_words_bad_q  <= words_bad;
-                lane_pos_q           <= 4'd0;
+            if (host_commit_state_q == CMT_SIZE) begin
+                host_commit_fail_q[AJK_ERR_SIZE] <= host_commit_size_bad;
+                host_commit_storage_words_bad_q  <= host_commit_words_bad;
+                host_commit_lane_pos_q           <= 4'd0;
             end
 
             // lane positions
-            if (state_q == CMT_LANE) begin
-                lane_pos_q <= (lane_pos_q == regs_lift_m - 1'b1) ? 4'd0 : lane_pos_q + 1'b1;
+            if (host_commit_state_q == CMT_LANE) begin
+                host_commit_lane_pos_q <= (host_commit_lane_pos_q == host_regs_lift_m - 1'b1) ? 4'd0 : host_commit_lane_pos_q + 1'b1;
             end
 
             // slot fetch
-            slot_check_valid_q <= (state_q == CMT_SLOT) && !slot_index_q[5];
-            if ((state_q == CMT_SLOT) && !slot_index_q[5]) begin
-                slot_check_k_q        <= slot_fetch[2:0];
-                slot_check_row_used_q <= ({1'b0, slot_fetch_row} < regs_block_rows);
-                slot_check_weight_q   <= regs_row_weight[slot_fetch_row*4+:4];
-                slot_check_bcol_q     <= regs_slot_bcol[slot_fetch*3+:3];
-                slot_check_x_q        <= regs_slot_x_exp[slot_fetch*4+:4];
-                slot_check_y_q        <= regs_slot_y_exp[slot_fetch*4+:4];
+            host_commit_slot_check_valid_q <= (host_commit_state_q == CMT_SLOT) && !host_commit_slot_index_q[5];
+            if ((host_commit_state_q == CMT_SLOT) && !host_commit_slot_index_q[5]) begin
+                host_commit_slot_check_k_q        <= host_commit_slot_fetch[2:0];
+                host_commit_slot_check_row_used_q <= ({1'b0, host_commit_slot_fetch_row} < host_regs_block_rows);
+                host_commit_slot_check_weight_q   <= host_regs_row_weight[host_commit_slot_fetch_row*4+:4];
+                host_commit_slot_check_bcol_q     <= host_regs_slot_bcol[host_commit_slot_fetch*3+:3];
+                host_commit_slot_check_x_q        <= host_regs_slot_x_exp[host_commit_slot_fetch*4+:4];
+                host_commit_slot_check_y_q        <= host_regs_slot_y_exp[host_commit_slot_fetch*4+:4];
             end
 
             // slot check
-            if (slot_check_valid_q) begin
-                if (slot_weight_bad || slot_range_bad) fail_q[AJK_ERR_SLOT] <= 1'b1;
-                if (slot_duplicate_bad) fail_q[AJK_ERR_DUPLICATE] <= 1'b1;
-                if (slot_mono_bad) fail_q[AJK_ERR_BLOCK_MONO] <= 1'b1;
-                if (slot_column_bad) fail_q[AJK_ERR_COL_WEIGHT] <= 1'b1;
-                history_q[0] <= slot_field;
+            if (host_commit_slot_check_valid_q) begin
+                if (host_commit_slot_weight_bad || host_commit_slot_range_bad) host_commit_fail_q[AJK_ERR_SLOT] <= 1'b1;
+                if (host_commit_slot_duplicate_bad) host_commit_fail_q[AJK_ERR_DUPLICATE] <= 1'b1;
+                if (host_commit_slot_mono_bad) host_commit_fail_q[AJK_ERR_BLOCK_MONO] <= 1'b1;
+                if (host_commit_slot_column_bad) host_commit_fail_q[AJK_ERR_COL_WEIGHT] <= 1'b1;
+                host_commit_history_q[0] <= host_commit_slot_field;
                 for (index = 1; index < AJK_MAX_SLOTS - 1; index = index + 1) begin
-                    history_q[index] <= history_q[index-1];
+                    host_commit_history_q[index] <= host_commit_history_q[index-1];
                 end
                 for (index = 0; index < AJK_MAX_BLOCK_COLS; index = index + 1) begin
-                    row_column_count_q[index] <= row_column_base[index] +
-                        {1'b0, slot_used && (slot_check_bcol_q == index[2:0]) && !slot_mono_bad};
-                    if (slot_used && (slot_check_bcol_q == index[2:0]) && !slot_column_bad) begin
-                        column_count_q[index] <= column_count_q[index] + 1'b1;
+                    host_commit_row_column_count_q[index] <= host_commit_row_column_base[index] +
+                        {1'b0, host_commit_slot_used && (host_commit_slot_check_bcol_q == index[2:0]) && !host_commit_slot_mono_bad};
+                    if (host_commit_slot_used && (host_commit_slot_check_bcol_q == index[2:0]) && !host_commit_slot_column_bad) begin
+                        host_commit_column_count_q[index] <= host_commit_column_count_q[index] + 1'b1;
                     end
                 end
             end
 
             // type fetch
-            if (state_q == CMT_TYPE_FETCH) begin
-                type_used_q <= HAS_CLUSTER && ({1'b0, type_index_q} < regs_type_count);
-                type_row1_q <= fetch_row1;
-                type_row2_q <= fetch_row2;
-                type_1a_q   <= regs_type_slot1a[type_index_q*3+:3];
-                type_1b_q   <= regs_type_slot1b[type_index_q*3+:3];
-                type_2a_q   <= regs_type_slot2a[type_index_q*3+:3];
-                type_2b_q   <= regs_type_slot2b[type_index_q*3+:3];
+            if (host_commit_state_q == CMT_TYPE_FETCH) begin
+                host_commit_type_used_q <= HAS_CLUSTER && ({1'b0, host_commit_type_index_q} < host_regs_type_count);
+                host_commit_type_row1_q <= host_commit_fetch_row1;
+                host_commit_type_row2_q <= host_commit_fetch_row2;
+                host_commit_type_1a_q   <= host_regs_type_slot1a[host_commit_type_index_q*3+:3];
+                host_commit_type_1b_q   <= host_regs_type_slot1b[host_commit_type_index_q*3+:3];
+                host_commit_type_2a_q   <= host_regs_type_slot2a[host_commit_type_index_q*3+:3];
+                host_commit_type_2b_q   <= host_regs_type_slot2b[host_commit_type_index_q*3+:3];
             end
-            if (state_q == CMT_TYPE_SLOTS) begin
-                type_row1_slots_q <= slot_fields[type_row1_q*ROW_FIELDS_W+:ROW_FIELDS_W];
-                type_row2_slots_q <= slot_fields[type_row2_q*ROW_FIELDS_W+:ROW_FIELDS_W];
-                type_weight1_q     <= regs_row_weight[type_row1_q*4+:4];
-                type_weight2_q     <= regs_row_weight[type_row2_q*4+:4];
-                type_rows_used_q   <= ({1'b0, type_row1_q} < regs_block_rows) &&
-                                    ({1'b0, type_row2_q} < regs_block_rows);
-                pair_1a_q          <= slot_fields[{type_row1_q, type_1a_q}*SLOT_FIELD_W+:SLOT_FIELD_W];
-                pair_1b_q          <= slot_fields[{type_row1_q, type_1b_q}*SLOT_FIELD_W+:SLOT_FIELD_W];
-                pair_2a_q          <= slot_fields[{type_row2_q, type_2a_q}*SLOT_FIELD_W+:SLOT_FIELD_W];
-                pair_2b_q          <= slot_fields[{type_row2_q, type_2b_q}*SLOT_FIELD_W+:SLOT_FIELD_W];
+            if (host_commit_state_q == CMT_TYPE_SLOTS) begin
+                host_commit_type_row1_slots_q <= host_commit_slot_fields[host_commit_type_row1_q*ROW_FIELDS_W+:ROW_FIELDS_W];
+                host_commit_type_row2_slots_q <= host_commit_slot_fields[host_commit_type_row2_q*ROW_FIELDS_W+:ROW_FIELDS_W];
+                host_commit_type_weight1_q     <= host_regs_row_weight[host_commit_type_row1_q*4+:4];
+                host_commit_type_weight2_q     <= host_regs_row_weight[host_commit_type_row2_q*4+:4];
+                host_commit_type_rows_used_q   <= ({1'b0, host_commit_type_row1_q} < host_regs_block_rows) &&
+                                    ({1'b0, host_commit_type_row2_q} < host_regs_block_rows);
+                host_commit_pair_1a_q          <= host_commit_slot_fields[{host_commit_type_row1_q, host_commit_type_1a_q}*SLOT_FIELD_W+:SLOT_FIELD_W];
+                host_commit_pair_1b_q          <= host_commit_slot_fields[{host_commit_type_row1_q, host_commit_type_1b_q}*SLOT_FIELD_W+:SLOT_FIELD_W];
+                host_commit_pair_2a_q          <= host_commit_slot_fields[{host_commit_type_row2_q, host_commit_type_2a_q}*SLOT_FIELD_W+:SLOT_FIELD_W];
+                host_commit_pair_2b_q          <= host_commit_slot_fields[{host_commit_type_row2_q, host_commit_type_2b_q}*SLOT_FIELD_W+:SLOT_FIELD_W];
             end
 
             // type check
-            if (state_q == CMT_TYPE_CHECK) begin
-                if (type_slots_bad) fail_q[AJK_ERR_TYPE_SLOTS] <= 1'b1;
-                if (type_repeat_bad) fail_q[AJK_ERR_TYPE_REPEAT] <= 1'b1;
-                delta_x_q <= delta_x_a;
-                delta_y_q <= delta_y_a;
-                if (type_used_q) begin
-                    named_q[type_row1_q] <= 1'b1;
-                    named_q[type_row2_q] <= 1'b1;
+            if (host_commit_state_q == CMT_TYPE_CHECK) begin
+                if (host_commit_type_slots_bad) host_commit_fail_q[AJK_ERR_TYPE_SLOTS] <= 1'b1;
+                if (host_commit_type_repeat_bad) host_commit_fail_q[AJK_ERR_TYPE_REPEAT] <= 1'b1;
+                host_commit_delta_x_q <= host_commit_delta_x_a;
+                host_commit_delta_y_q <= host_commit_delta_y_a;
+                if (host_commit_type_used_q) begin
+                    host_commit_named_q[host_commit_type_row1_q] <= 1'b1;
+                    host_commit_named_q[host_commit_type_row2_q] <= 1'b1;
                 end
             end
-            if (state_q == CMT_TYPE_SHARE) begin
-                if (type_share_bad) fail_q[AJK_ERR_TYPE_SHARE] <= 1'b1;
-                type_row1_slots_q <= {{SLOT_FIELD_W{1'b0}}, type_row1_slots_q[ROW_FIELDS_W-1:SLOT_FIELD_W]};
+            if (host_commit_state_q == CMT_TYPE_SHARE) begin
+                if (host_commit_type_share_bad) host_commit_fail_q[AJK_ERR_TYPE_SHARE] <= 1'b1;
+                host_commit_type_row1_slots_q <= {{SLOT_FIELD_W{1'b0}}, host_commit_type_row1_slots_q[ROW_FIELDS_W-1:SLOT_FIELD_W]};
             end
 
             // cluster passes
-            if (state_q == CMT_GROUP) begin
-                group_type_q <= group_type_q + 1'b1;
+            if (host_commit_state_q == CMT_GROUP) begin
+                host_commit_group_type_q <= host_commit_group_type_q + 1'b1;
             end
-            if (group_valid) begin
-                group_row1_q <= group_row1;
-                group_row2_q <= group_row2;
-                group_fill_q <= {1'b0, group_engine} + 1'b1;
-                group_passes_q[group_engine] <= group_engine_pass + 1'b1;
+            if (host_commit_group_valid) begin
+                host_commit_group_row1_q <= host_commit_group_row1;
+                host_commit_group_row2_q <= host_commit_group_row2;
+                host_commit_group_fill_q <= {1'b0, host_commit_group_engine} + 1'b1;
+                host_commit_group_passes_q[host_commit_group_engine] <= host_commit_group_engine_pass + 1'b1;
             end
 
             // storage, type count and the reported code
-            if (state_q == CMT_RESULT) begin
-                fail_q[AJK_ERR_STORAGE]    <= storage_words_bad_q || passes_bad;
-                fail_q[AJK_ERR_TYPE_COUNT] <= (type_count > TYPES_MAX);
+            if (host_commit_state_q == CMT_RESULT) begin
+                host_commit_fail_q[AJK_ERR_STORAGE]    <= host_commit_storage_words_bad_q || host_commit_passes_bad;
+                host_commit_fail_q[AJK_ERR_TYPE_COUNT] <= (host_commit_type_count > TYPES_MAX);
             end
         end
     end
@@ -699,68 +699,68 @@ module ajk_host_commit #(
             cfg_cpass_entry         <= {(16 * CLU_ENGINES * 8) {1'b0}};
         end else begin
             // copies
-            if (start) begin
-                cfg_lift_l        <= regs_lift_l;
-                cfg_lift_m        <= regs_lift_m;
-                cfg_block_rows    <= regs_block_rows;
-                cfg_block_cols    <= regs_block_cols;
-                cfg_iter_cap      <= regs_iter_cap;
-                cfg_damping       <= regs_damping;
-                cfg_layered       <= regs_layered;
-                cfg_row_weight    <= regs_row_weight;
-                cfg_slot_bcol     <= regs_slot_bcol;
-                cfg_slot_lane_rot <= regs_slot_y_exp;
-                cfg_type_count    <= type_count;
-                cfg_type_row1     <= regs_type_row1;
-                cfg_type_row2     <= regs_type_row2;
-                cfg_type_slot1a   <= regs_type_slot1a;
-                cfg_type_slot1b   <= regs_type_slot1b;
-                cfg_type_slot2a   <= regs_type_slot2a;
-                cfg_type_slot2b   <= regs_type_slot2b;
-                cfg_type_w_rem    <= regs_type_w_rem;
-                cfg_type_w_pair   <= regs_type_w_pair;
+            if (host_commit_start) begin
+                cfg_lift_l        <= host_regs_lift_l;
+                cfg_lift_m        <= host_regs_lift_m;
+                cfg_block_rows    <= host_regs_block_rows;
+                cfg_block_cols    <= host_regs_block_cols;
+                cfg_iter_cap      <= host_regs_iter_cap;
+                cfg_damping       <= host_regs_damping;
+                cfg_layered       <= host_regs_layered;
+                cfg_row_weight    <= host_regs_row_weight;
+                cfg_slot_bcol     <= host_regs_slot_bcol;
+                cfg_slot_lane_rot <= host_regs_slot_y_exp;
+                cfg_type_count    <= host_commit_type_count;
+                cfg_type_row1     <= host_regs_type_row1;
+                cfg_type_row2     <= host_regs_type_row2;
+                cfg_type_slot1a   <= host_regs_type_slot1a;
+                cfg_type_slot1b   <= host_regs_type_slot1b;
+                cfg_type_slot2a   <= host_regs_type_slot2a;
+                cfg_type_slot2b   <= host_regs_type_slot2b;
+                cfg_type_w_rem    <= host_regs_type_w_rem;
+                cfg_type_w_pair   <= host_regs_type_w_pair;
                 for (index = 0; index < AJK_MAX_BLOCK_COLS; index = index + 1) begin
-                    cfg_prior[index*10+:10] <= (regs_prior[index*10+:10] == PRIOR_MIN) ?
-                        PRIOR_FLOOR : regs_prior[index*10+:10];
+                    cfg_prior[index*10+:10] <= (host_regs_prior[index*10+:10] == PRIOR_MIN) ?
+                        PRIOR_FLOOR : host_regs_prior[index*10+:10];
                 end
             end
 
             // fold
-            if (state_q == CMT_GEOMETRY) begin
-                cfg_fold2      <= !fold1_fits;
-                cfg_lane_count <= fold1_fits ? lift_area[6:0] : half_area[6:0];
+            if (host_commit_state_q == CMT_GEOMETRY) begin
+                cfg_fold2      <= !host_commit_fold1_fits;
+                cfg_lane_count <= host_commit_fold1_fits ? host_commit_lift_area[6:0] : host_commit_half_area[6:0];
             end
-            if (state_q == CMT_SIZE) begin
-                cfg_columns <= column_total[8:0];
-                cfg_rows    <= row_total[7:0];
+            if (host_commit_state_q == CMT_SIZE) begin
+                cfg_columns <= host_commit_column_total[8:0];
+                cfg_rows    <= host_commit_row_total[7:0];
             end
 
             // lane positions, shifted in from the top so that lane 0 ends at the bottom
-            if (state_q == CMT_LANE) begin
-                cfg_lane_j <= {(lane_in_use ? lane_pos_q : 4'd0), cfg_lane_j[LANES*4-1:4]};
+            if (host_commit_state_q == CMT_LANE) begin
+                cfg_lane_j <= {(host_commit_lane_in_use ? host_commit_lane_pos_q : 4'd0), cfg_lane_j[LANES*4-1:4]};
             end
 
             // slot shifts, shifted in the same way
-            if (slot_check_valid_q) begin
-                cfg_slot_word_off  <= {slot_word_off, cfg_slot_word_off[31:1]};
-                cfg_slot_group_rot <= {slot_group, cfg_slot_group_rot[32*7-1:7]};
+            if (host_commit_slot_check_valid_q) begin
+                cfg_slot_word_off  <= {host_commit_slot_word_off, cfg_slot_word_off[31:1]};
+                cfg_slot_group_rot <= {host_commit_slot_group, cfg_slot_group_rot[32*7-1:7]};
             end
 
             // exchange shifts, from the offset registered in the check step
-            if (xchg_load) begin
-                cfg_type_xchg_word_off  <= {xchg_word_off, cfg_type_xchg_word_off[15:1]};
-                cfg_type_xchg_group_rot <= {xchg_group, cfg_type_xchg_group_rot[16*7-1:7]};
-                cfg_type_xchg_lane_rot  <= {delta_y_q, cfg_type_xchg_lane_rot[16*4-1:4]};
+            if (host_commit_xchg_load) begin
+                cfg_type_xchg_word_off  <= {host_commit_xchg_word_off, cfg_type_xchg_word_off[15:1]};
+                cfg_type_xchg_group_rot <= {host_commit_xchg_group, cfg_type_xchg_group_rot[16*7-1:7]};
+                cfg_type_xchg_lane_rot  <= {host_commit_delta_y_q, cfg_type_xchg_lane_rot[16*4-1:4]};
             end
 
             // plain rows
-            if (state_q == CMT_PLAIN) begin
-                cfg_row_plain   <= plain_rows;
-                cfg_plain_count <= plain_count;
+            if (host_commit_state_q == CMT_PLAIN) begin
+                cfg_row_plain   <= host_commit_plain_rows;
+                cfg_plain_count <= host_commit_plain_count;
             end
 
             // pass table, cleared when the commit starts and filled one type a cycle
-            if (start) begin
+            if (host_commit_start) begin
                 cfg_cpass_count     <= 5'd0;
                 cfg_cpass_row1      <= {(16 * 2) {1'b0}};
                 cfg_cpass_row2      <= {(16 * 2) {1'b0}};
@@ -768,27 +768,27 @@ module ajk_host_commit #(
                 cfg_cpass_type      <= {(16 * CLU_ENGINES * 4) {1'b0}};
                 cfg_cpass_entry     <= {(16 * CLU_ENGINES * 8) {1'b0}};
             end
-            if (group_valid && !group_join) begin
+            if (host_commit_group_valid && !host_commit_group_join) begin
                 cfg_cpass_count <= cfg_cpass_count + 1'b1;
             end
             for (pass = 0; pass < AJK_MAX_CPASSES; pass = pass + 1) begin
-                if (group_valid && !group_join && (group_pass == pass[AJK_CPASS_W-1:0])) begin
-                    cfg_cpass_row1[pass*2+:2] <= group_row1;
-                    cfg_cpass_row2[pass*2+:2] <= group_row2;
+                if (host_commit_group_valid && !host_commit_group_join && (host_commit_group_pass == pass[AJK_CPASS_W-1:0])) begin
+                    cfg_cpass_row1[pass*2+:2] <= host_commit_group_row1;
+                    cfg_cpass_row2[pass*2+:2] <= host_commit_group_row2;
                 end
                 for (pass_engine = 0; pass_engine < CLU_ENGINES; pass_engine = pass_engine + 1) begin
-                    if (group_valid && (group_pass == pass[AJK_CPASS_W-1:0]) &&
-                        (group_engine == pass_engine[ENGINE_INDEX_W-1:0])) begin
+                    if (host_commit_group_valid && (host_commit_group_pass == pass[AJK_CPASS_W-1:0]) &&
+                        (host_commit_group_engine == pass_engine[ENGINE_INDEX_W-1:0])) begin
                         cfg_cpass_engine_en[pass*CLU_ENGINES+pass_engine]      <= 1'b1;
-                        cfg_cpass_type[(pass*CLU_ENGINES+pass_engine)*4+:4]  <= group_type_q;
-                        cfg_cpass_entry[(pass*CLU_ENGINES+pass_engine)*8+:8] <= group_base;
+                        cfg_cpass_type[(pass*CLU_ENGINES+pass_engine)*4+:4]  <= host_commit_group_type_q;
+                        cfg_cpass_entry[(pass*CLU_ENGINES+pass_engine)*8+:8] <= host_commit_group_base;
                     end
                 end
             end
         end
     end
 
-    assign commit_done  = done_q;
-    assign commit_error = first_error;
+    assign host_commit_done  = host_commit_done_q;
+    assign host_commit_error = host_commit_first_error;
 
 endmodule

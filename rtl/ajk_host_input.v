@@ -23,66 +23,66 @@ module ajk_host_input (
     input  wire          seq_job_take,
 
     // STATE
-    output wire          input_receiving,
-    output wire          input_full
+    output wire          host_input_receiving,
+    output wire          host_input_full
 );
 
 `include "ajk_defs.vh"
 
     localparam integer LAST_BEAT_BITS = AJK_MAX_ROWS - (AJK_SYND_BEATS - 1) * AJK_BEAT_W;
 
-    reg                     receiving_q;
-    reg                     full_q;
-    reg  [1:0]              beat_q;     // index of the next beat, saturating at 3
-    reg  [AJK_TAG_W-1:0]    tag_q;
-    reg  [1:0]              error_q;
-    reg  [AJK_MAX_ROWS-1:0] syndrome_q;
+    reg                     host_input_receiving_q;
+    reg                     host_input_full_q;
+    reg  [1:0]              host_input_beat_q;     // index of the next beat, saturating at 3
+    reg  [AJK_TAG_W-1:0]    host_input_tag_q;
+    reg  [1:0]              host_input_error_q;
+    reg  [AJK_MAX_ROWS-1:0] host_input_syndrome_q;
 
-    wire ready  = !full_q && (receiving_q || cfg_enable);
-    wire accept = s_axis_synd_tvalid && ready;
+    wire host_input_ready  = !host_input_full_q && (host_input_receiving_q || cfg_enable);
+    wire host_input_accept = s_axis_synd_tvalid && host_input_ready;
 
     // BEAT POSITION
     // The index saturates at 3 and a packet needs at most 3 beats. Once a beat is
     // past the end every later one is too, so the last beat alone shows a long packet.
-    wire [1:0] beat_index    = receiving_q ? beat_q : 2'd0;
-    wire [1:0] beats_needed  = cfg_rows[7:6] + {1'b0, (cfg_rows[5:0] != 6'd0)};
-    wire [1:0] beat_final    = beats_needed - 1'b1;
-    wire       beat_in_range = (beat_index < beats_needed);
-    wire       beat_short    = (beat_index < beat_final);
+    wire [1:0] host_input_beat_index    = host_input_receiving_q ? host_input_beat_q : 2'd0;
+    wire [1:0] host_input_beats_needed  = cfg_rows[7:6] + {1'b0, (cfg_rows[5:0] != 6'd0)};
+    wire [1:0] host_input_beat_final    = host_input_beats_needed - 1'b1;
+    wire       host_input_beat_in_range = (host_input_beat_index < host_input_beats_needed);
+    wire       host_input_beat_short    = (host_input_beat_index < host_input_beat_final);
 
     // bits past the last check are cleared
-    reg  [AJK_BEAT_W-1:0] tail_mask;
+    reg  [AJK_BEAT_W-1:0] host_input_tail_mask;
     integer bit_index;
 
     always @(*) begin
         for (bit_index = 0; bit_index < AJK_BEAT_W; bit_index = bit_index + 1) begin
-            tail_mask[bit_index] = (cfg_rows[5:0] == 6'd0) || (bit_index < cfg_rows[5:0]);
+            host_input_tail_mask[bit_index] = (cfg_rows[5:0] == 6'd0) || (bit_index < cfg_rows[5:0]);
         end
     end
 
-    wire [AJK_BEAT_W-1:0] beat_data = s_axis_synd_tdata &
-        ((beat_index == beat_final) ? tail_mask : {AJK_BEAT_W{1'b1}});
+    wire [AJK_BEAT_W-1:0] host_input_beat_data = s_axis_synd_tdata &
+        ((host_input_beat_index == host_input_beat_final) ? host_input_tail_mask : {AJK_BEAT_W{1'b1}});
 
     // CONTROL
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            receiving_q <= 1'b0;
-            full_q      <= 1'b0;
-            beat_q      <= 2'd0;
-            tag_q       <= {AJK_TAG_W{1'b0}};
-            error_q     <= AJK_JOB_OK;
+            host_input_receiving_q <= 1'b0;
+            host_input_full_q      <= 1'b0;
+            host_input_beat_q      <= 2'd0;
+            host_input_tag_q       <= {AJK_TAG_W{1'b0}};
+            host_input_error_q     <= AJK_JOB_OK;
         end else begin
-            if (seq_job_take) full_q <= 1'b0;
-            if (accept) begin
-                if (!receiving_q) tag_q <= s_axis_synd_tuser;
-                beat_q <= (beat_index == 2'd3) ? 2'd3 : beat_index + 1'b1;
+            if (seq_job_take) host_input_full_q <= 1'b0;
+            if (host_input_accept) begin
+                if (!host_input_receiving_q) host_input_tag_q <= s_axis_synd_tuser;
+                host_input_beat_q <= (host_input_beat_index == 2'd3) ? 2'd3 : host_input_beat_index + 1'b1;
                 if (s_axis_synd_tlast) begin
-                    receiving_q <= 1'b0;
-                    full_q      <= 1'b1;
-                    error_q     <= !beat_in_range ? AJK_JOB_LONG :
-                                   (beat_short ? AJK_JOB_SHORT : AJK_JOB_OK);
+                    host_input_receiving_q <= 1'b0;
+                    host_input_full_q      <= 1'b1;
+                    host_input_error_q     <= !host_input_beat_in_range ? AJK_JOB_LONG :
+                                   (host_input_beat_short ? AJK_JOB_SHORT : AJK_JOB_OK);
                 end else begin
-                    receiving_q <= 1'b1;
+                    host_input_receiving_q <= 1'b1;
                 end
             end
         end
@@ -90,24 +90,24 @@ module ajk_host_input (
 
     // SYNDROME BUFFER
     always @(posedge clk) begin
-        if (accept) begin
-            if (!receiving_q) syndrome_q[AJK_MAX_ROWS-1:AJK_BEAT_W] <= {(AJK_MAX_ROWS - AJK_BEAT_W) {1'b0}};
-            if (beat_in_range) begin
-                case (beat_index)
-                    2'd0: syndrome_q[0+:AJK_BEAT_W] <= beat_data;
-                    2'd1: syndrome_q[AJK_BEAT_W+:AJK_BEAT_W] <= beat_data;
-                    default: syndrome_q[2*AJK_BEAT_W+:LAST_BEAT_BITS] <= beat_data[LAST_BEAT_BITS-1:0];
+        if (host_input_accept) begin
+            if (!host_input_receiving_q) host_input_syndrome_q[AJK_MAX_ROWS-1:AJK_BEAT_W] <= {(AJK_MAX_ROWS - AJK_BEAT_W) {1'b0}};
+            if (host_input_beat_in_range) begin
+                case (host_input_beat_index)
+                    2'd0: host_input_syndrome_q[0+:AJK_BEAT_W] <= host_input_beat_data;
+                    2'd1: host_input_syndrome_q[AJK_BEAT_W+:AJK_BEAT_W] <= host_input_beat_data;
+                    default: host_input_syndrome_q[2*AJK_BEAT_W+:LAST_BEAT_BITS] <= host_input_beat_data[LAST_BEAT_BITS-1:0];
                 endcase
             end
         end
     end
 
-    assign s_axis_synd_tready = ready;
-    assign host_job_valid     = full_q;
-    assign host_job_tag       = tag_q;
-    assign host_job_error     = error_q;
-    assign host_job_syndrome  = syndrome_q;
-    assign input_receiving    = receiving_q;
-    assign input_full         = full_q;
+    assign s_axis_synd_tready = host_input_ready;
+    assign host_job_valid     = host_input_full_q;
+    assign host_job_tag       = host_input_tag_q;
+    assign host_job_error     = host_input_error_q;
+    assign host_job_syndrome  = host_input_syndrome_q;
+    assign host_input_receiving    = host_input_receiving_q;
+    assign host_input_full         = host_input_full_q;
 
 endmodule

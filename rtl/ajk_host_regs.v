@@ -33,37 +33,37 @@ module ajk_host_regs #(
     input  wire          seq_busy,
 
     // COMMIT
-    output wire          regs_commit_start,
-    input  wire          commit_done,
-    input  wire [3:0]    commit_error,
+    output wire          host_regs_commit_start,
+    input  wire          host_commit_done,
+    input  wire [3:0]    host_commit_error,
 
     // CONTROL
-    output wire          regs_enable,
+    output wire          host_regs_enable,
     output wire          host_abort_valid,
     output wire [7:0]    host_abort_tag,
 
     // RAW CONFIGURATION
-    output wire [3:0]    regs_lift_l,
-    output wire [3:0]    regs_lift_m,
-    output wire [2:0]    regs_block_rows,
-    output wire [3:0]    regs_block_cols,
-    output wire [7:0]    regs_iter_cap,
-    output wire [3:0]    regs_damping,
-    output wire          regs_layered,
-    output wire [4:0]    regs_type_count,
-    output wire [15:0]   regs_row_weight,
-    output wire [8*10-1:0]  regs_prior,
-    output wire [32*3-1:0]  regs_slot_bcol,
-    output wire [32*4-1:0]  regs_slot_x_exp,
-    output wire [32*4-1:0]  regs_slot_y_exp,
-    output wire [16*2-1:0]  regs_type_row1,
-    output wire [16*2-1:0]  regs_type_row2,
-    output wire [16*3-1:0]  regs_type_slot1a,
-    output wire [16*3-1:0]  regs_type_slot1b,
-    output wire [16*3-1:0]  regs_type_slot2a,
-    output wire [16*3-1:0]  regs_type_slot2b,
-    output wire [16*6-1:0]  regs_type_w_rem,
-    output wire [16*6-1:0]  regs_type_w_pair
+    output wire [3:0]    host_regs_lift_l,
+    output wire [3:0]    host_regs_lift_m,
+    output wire [2:0]    host_regs_block_rows,
+    output wire [3:0]    host_regs_block_cols,
+    output wire [7:0]    host_regs_iter_cap,
+    output wire [3:0]    host_regs_damping,
+    output wire          host_regs_layered,
+    output wire [4:0]    host_regs_type_count,
+    output wire [15:0]   host_regs_row_weight,
+    output wire [8*10-1:0]  host_regs_prior,
+    output wire [32*3-1:0]  host_regs_slot_bcol,
+    output wire [32*4-1:0]  host_regs_slot_x_exp,
+    output wire [32*4-1:0]  host_regs_slot_y_exp,
+    output wire [16*2-1:0]  host_regs_type_row1,
+    output wire [16*2-1:0]  host_regs_type_row2,
+    output wire [16*3-1:0]  host_regs_type_slot1a,
+    output wire [16*3-1:0]  host_regs_type_slot1b,
+    output wire [16*3-1:0]  host_regs_type_slot2a,
+    output wire [16*3-1:0]  host_regs_type_slot2b,
+    output wire [16*6-1:0]  host_regs_type_w_rem,
+    output wire [16*6-1:0]  host_regs_type_w_pair
 );
 
 `include "ajk_defs.vh"
@@ -128,119 +128,119 @@ module ajk_host_regs #(
     endfunction
 
     // CONFIGURATION STORAGE
-    reg                      enable_q;
-    reg  [7:0]               abort_tag_q;
-    reg                      abort_valid_q;
-    reg  [3:0]               error_q;
-    reg  [3:0]               lift_l_q;
-    reg  [3:0]               lift_m_q;
-    reg  [2:0]               block_rows_q;
-    reg  [3:0]               block_cols_q;
-    reg  [7:0]               iter_cap_q;
-    reg  [3:0]               damping_q;
-    reg                      layered_q;
-    reg  [4:0]               type_count_q;
-    reg  [3:0]               row_weight_q [0:AJK_MAX_BLOCK_ROWS-1];
-    reg  [9:0]               prior_q      [0:AJK_MAX_BLOCK_COLS-1];
-    reg  [SLOT_FIELD_W-1:0]  slot_q       [0:SLOTS-1];          // y, x, block column
-    reg  [TYPE_FIELD_W-1:0]  type_q       [0:AJK_MAX_TYPES-1];  // 2b, 2a, 1b, 1a, row 2, row 1
-    reg  [WEIGHT_FIELD_W-1:0] weight_q    [0:AJK_MAX_TYPES-1];  // pair, remaining
+    reg                      host_regs_enable_q;
+    reg  [7:0]               host_regs_abort_tag_q;
+    reg                      host_regs_abort_valid_q;
+    reg  [3:0]               host_regs_error_q;
+    reg  [3:0]               host_regs_lift_l_q;
+    reg  [3:0]               host_regs_lift_m_q;
+    reg  [2:0]               host_regs_block_rows_q;
+    reg  [3:0]               host_regs_block_cols_q;
+    reg  [7:0]               host_regs_iter_cap_q;
+    reg  [3:0]               host_regs_damping_q;
+    reg                      host_regs_layered_q;
+    reg  [4:0]               host_regs_type_count_q;
+    reg  [3:0]               host_regs_row_weight_q [0:AJK_MAX_BLOCK_ROWS-1];
+    reg  [9:0]               host_regs_prior_q      [0:AJK_MAX_BLOCK_COLS-1];
+    reg  [SLOT_FIELD_W-1:0]  host_regs_slot_q       [0:SLOTS-1];          // y, x, block column
+    reg  [TYPE_FIELD_W-1:0]  host_regs_type_q       [0:AJK_MAX_TYPES-1];  // 2b, 2a, 1b, 1a, row 2, row 1
+    reg  [WEIGHT_FIELD_W-1:0] host_regs_weight_q    [0:AJK_MAX_TYPES-1];  // pair, remaining
 
     // WRITE CHANNEL
-    reg  [1:0]  wr_state_q;
-    reg         wr_ready_q;
-    reg  [4:0]  wr_word_q;   // register index, address bits 6:2
-    reg  [WR_DATA_W-1:0] wr_data_q;
-    reg  [3:0]  wr_select_q;
-    reg  [3:0]  wr_strb_q;
-    reg         wr_bvalid_q;
-    reg  [1:0]  wr_bresp_q;
-    reg         commit_start_q;
+    reg  [1:0]  host_regs_wr_state_q;
+    reg         host_regs_wr_ready_q;
+    reg  [4:0]  host_regs_wr_word_q;   // register index, address bits 6:2
+    reg  [WR_DATA_W-1:0] host_regs_wr_data_q;
+    reg  [3:0]  host_regs_wr_select_q;
+    reg  [3:0]  host_regs_wr_strb_q;
+    reg         host_regs_wr_bvalid_q;
+    reg  [1:0]  host_regs_wr_bresp_q;
+    reg         host_regs_commit_start_q;
 
-    wire wr_accept       = wr_ready_q;
-    wire committing = (wr_state_q == WR_COMMIT);
+    wire host_regs_wr_accept       = host_regs_wr_ready_q;
+    wire host_regs_committing = (host_regs_wr_state_q == WR_COMMIT);
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            wr_ready_q <= 1'b0;
+            host_regs_wr_ready_q <= 1'b0;
         end else begin
-            wr_ready_q <= !wr_ready_q && (wr_state_q == WR_IDLE) && s_axil_awvalid && s_axil_wvalid;
+            host_regs_wr_ready_q <= !host_regs_wr_ready_q && (host_regs_wr_state_q == WR_IDLE) && s_axil_awvalid && s_axil_wvalid;
         end
     end
 
     // the address is decoded as it is captured, to keep the decode out of the write path
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            wr_select_q <= SEL_NONE;
-        end else if (wr_accept) begin
-            wr_select_q <= decode_select(s_axil_awaddr);
+            host_regs_wr_select_q <= SEL_NONE;
+        end else if (host_regs_wr_accept) begin
+            host_regs_wr_select_q <= decode_select(s_axil_awaddr);
         end
     end
 
     always @(posedge clk) begin
-        if (wr_accept) begin
-            wr_word_q <= s_axil_awaddr[6:2];
-            wr_data_q <= s_axil_wdata[WR_DATA_W-1:0];
-            wr_strb_q <= s_axil_wstrb;
+        if (host_regs_wr_accept) begin
+            host_regs_wr_word_q <= s_axil_awaddr[6:2];
+            host_regs_wr_data_q <= s_axil_wdata[WR_DATA_W-1:0];
+            host_regs_wr_strb_q <= s_axil_wstrb;
         end
     end
 
     // write rules
-    wire       wr_strb_full    = (wr_strb_q == 4'hF);
-    wire       wr_sel_cluster  = (wr_select_q == SEL_TYPES) || (wr_select_q == SEL_TYPE) ||
-                                 (wr_select_q == SEL_WEIGHT);
-    wire       wr_sel_cfg      = (wr_select_q == SEL_GEOMETRY) || (wr_select_q == SEL_DECODE) ||
-                                 (wr_select_q == SEL_ROW) || (wr_select_q == SEL_PRIOR) ||
-                                 (wr_select_q == SEL_SLOT) || (HAS_CLUSTER && wr_sel_cluster);
-    wire       wr_sel_readonly = (wr_select_q == SEL_NONE) || (wr_select_q == SEL_ID) ||
-                                 (wr_select_q == SEL_STATUS);
-    wire       wr_cfg_open     = !enable_q && host_idle;
-    wire       wr_enable_rise  = (wr_select_q == SEL_CTRL) && wr_data_q[AJK_CTRL_ENABLE] && !enable_q;
-    wire       wr_reject       = !wr_strb_full || wr_sel_readonly ||
-                                 (wr_sel_cfg && !wr_cfg_open) ||
-                                 (wr_enable_rise && !host_idle);
-    wire       wr_exec         = (wr_state_q == WR_EXEC);
-    wire       wr_cfg_write    = wr_exec && !wr_reject && wr_sel_cfg;
-    wire       wr_ctrl_write   = wr_exec && !wr_reject && (wr_select_q == SEL_CTRL);
-    wire       wr_commit       = wr_ctrl_write && wr_enable_rise;
+    wire       host_regs_wr_strb_full    = (host_regs_wr_strb_q == 4'hF);
+    wire       host_regs_wr_sel_cluster  = (host_regs_wr_select_q == SEL_TYPES) || (host_regs_wr_select_q == SEL_TYPE) ||
+                                 (host_regs_wr_select_q == SEL_WEIGHT);
+    wire       host_regs_wr_sel_cfg      = (host_regs_wr_select_q == SEL_GEOMETRY) || (host_regs_wr_select_q == SEL_DECODE) ||
+                                 (host_regs_wr_select_q == SEL_ROW) || (host_regs_wr_select_q == SEL_PRIOR) ||
+                                 (host_regs_wr_select_q == SEL_SLOT) || (HAS_CLUSTER && host_regs_wr_sel_cluster);
+    wire       host_regs_wr_sel_readonly = (host_regs_wr_select_q == SEL_NONE) || (host_regs_wr_select_q == SEL_ID) ||
+                                 (host_regs_wr_select_q == SEL_STATUS);
+    wire       host_regs_wr_cfg_open     = !host_regs_enable_q && host_idle;
+    wire       host_regs_wr_enable_rise  = (host_regs_wr_select_q == SEL_CTRL) && host_regs_wr_data_q[AJK_CTRL_ENABLE] && !host_regs_enable_q;
+    wire       host_regs_wr_reject       = !host_regs_wr_strb_full || host_regs_wr_sel_readonly ||
+                                 (host_regs_wr_sel_cfg && !host_regs_wr_cfg_open) ||
+                                 (host_regs_wr_enable_rise && !host_idle);
+    wire       host_regs_wr_exec         = (host_regs_wr_state_q == WR_EXEC);
+    wire       host_regs_wr_cfg_write    = host_regs_wr_exec && !host_regs_wr_reject && host_regs_wr_sel_cfg;
+    wire       host_regs_wr_ctrl_write   = host_regs_wr_exec && !host_regs_wr_reject && (host_regs_wr_select_q == SEL_CTRL);
+    wire       host_regs_wr_commit       = host_regs_wr_ctrl_write && host_regs_wr_enable_rise;
 
-    wire [1:0] wr_row   = wr_word_q[1:0];
-    wire [2:0] wr_col   = wr_word_q[2:0];
-    wire [4:0] wr_slot  = wr_word_q;
-    wire [3:0] wr_type  = wr_word_q[4:1];
+    wire [1:0] host_regs_wr_row   = host_regs_wr_word_q[1:0];
+    wire [2:0] host_regs_wr_col   = host_regs_wr_word_q[2:0];
+    wire [4:0] host_regs_wr_slot  = host_regs_wr_word_q;
+    wire [3:0] host_regs_wr_type  = host_regs_wr_word_q[4:1];
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            wr_state_q     <= WR_IDLE;
-            wr_bvalid_q    <= 1'b0;
-            wr_bresp_q     <= RESP_OKAY;
-            commit_start_q <= 1'b0;
+            host_regs_wr_state_q     <= WR_IDLE;
+            host_regs_wr_bvalid_q    <= 1'b0;
+            host_regs_wr_bresp_q     <= RESP_OKAY;
+            host_regs_commit_start_q <= 1'b0;
         end else begin
-            commit_start_q <= wr_commit;
-            case (wr_state_q)
+            host_regs_commit_start_q <= host_regs_wr_commit;
+            case (host_regs_wr_state_q)
                 WR_IDLE: begin
-                    if (wr_accept) wr_state_q <= WR_EXEC;
+                    if (host_regs_wr_accept) host_regs_wr_state_q <= WR_EXEC;
                 end
                 WR_EXEC: begin
-                    if (wr_commit) begin
-                        wr_state_q <= WR_COMMIT;
+                    if (host_regs_wr_commit) begin
+                        host_regs_wr_state_q <= WR_COMMIT;
                     end else begin
-                        wr_state_q  <= WR_RESP;
-                        wr_bvalid_q <= 1'b1;
-                        wr_bresp_q  <= wr_reject ? RESP_SLVERR : RESP_OKAY;
+                        host_regs_wr_state_q  <= WR_RESP;
+                        host_regs_wr_bvalid_q <= 1'b1;
+                        host_regs_wr_bresp_q  <= host_regs_wr_reject ? RESP_SLVERR : RESP_OKAY;
                     end
                 end
                 WR_COMMIT: begin
-                    if (commit_done) begin
-                        wr_state_q  <= WR_RESP;
-                        wr_bvalid_q <= 1'b1;
-                        wr_bresp_q  <= (commit_error == AJK_ERR_NONE) ? RESP_OKAY : RESP_SLVERR;
+                    if (host_commit_done) begin
+                        host_regs_wr_state_q  <= WR_RESP;
+                        host_regs_wr_bvalid_q <= 1'b1;
+                        host_regs_wr_bresp_q  <= (host_commit_error == AJK_ERR_NONE) ? RESP_OKAY : RESP_SLVERR;
                     end
                 end
                 default: begin
                     if (s_axil_bready) begin
-                        wr_state_q  <= WR_IDLE;
-                        wr_bvalid_q <= 1'b0;
+                        host_regs_wr_state_q  <= WR_IDLE;
+                        host_regs_wr_bvalid_q <= 1'b0;
                     end
                 end
             endcase
@@ -250,19 +250,19 @@ module ajk_host_regs #(
     // CONTROL AND STATUS
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            enable_q      <= 1'b0;
-            abort_tag_q   <= 8'd0;
-            abort_valid_q <= 1'b0;
-            error_q       <= AJK_ERR_NONE;
+            host_regs_enable_q      <= 1'b0;
+            host_regs_abort_tag_q   <= 8'd0;
+            host_regs_abort_valid_q <= 1'b0;
+            host_regs_error_q       <= AJK_ERR_NONE;
         end else begin
-            abort_valid_q <= wr_ctrl_write && wr_data_q[AJK_CTRL_ABORT];
-            if (wr_ctrl_write) begin
-                abort_tag_q <= wr_data_q[AJK_CTRL_ATAG_LSB+:8];
-                if (!wr_enable_rise) enable_q <= wr_data_q[AJK_CTRL_ENABLE];
+            host_regs_abort_valid_q <= host_regs_wr_ctrl_write && host_regs_wr_data_q[AJK_CTRL_ABORT];
+            if (host_regs_wr_ctrl_write) begin
+                host_regs_abort_tag_q <= host_regs_wr_data_q[AJK_CTRL_ATAG_LSB+:8];
+                if (!host_regs_wr_enable_rise) host_regs_enable_q <= host_regs_wr_data_q[AJK_CTRL_ENABLE];
             end
-            if ((wr_state_q == WR_COMMIT) && commit_done) begin
-                enable_q <= (commit_error == AJK_ERR_NONE);
-                error_q  <= commit_error;
+            if ((host_regs_wr_state_q == WR_COMMIT) && host_commit_done) begin
+                host_regs_enable_q <= (host_commit_error == AJK_ERR_NONE);
+                host_regs_error_q  <= host_commit_error;
             end
         end
     end
@@ -272,73 +272,73 @@ module ajk_host_regs #(
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            lift_l_q     <= 4'd0;
-            lift_m_q     <= 4'd0;
-            block_rows_q <= 3'd0;
-            block_cols_q <= 4'd0;
-            iter_cap_q   <= 8'd0;
-            damping_q    <= 4'd0;
-            layered_q    <= 1'b0;
-            type_count_q <= 5'd0;
+            host_regs_lift_l_q     <= 4'd0;
+            host_regs_lift_m_q     <= 4'd0;
+            host_regs_block_rows_q <= 3'd0;
+            host_regs_block_cols_q <= 4'd0;
+            host_regs_iter_cap_q   <= 8'd0;
+            host_regs_damping_q    <= 4'd0;
+            host_regs_layered_q    <= 1'b0;
+            host_regs_type_count_q <= 5'd0;
             for (index = 0; index < AJK_MAX_BLOCK_ROWS; index = index + 1) begin
-                row_weight_q[index] <= 4'd0;
+                host_regs_row_weight_q[index] <= 4'd0;
             end
             for (index = 0; index < AJK_MAX_BLOCK_COLS; index = index + 1) begin
-                prior_q[index] <= 10'd0;
+                host_regs_prior_q[index] <= 10'd0;
             end
             for (index = 0; index < SLOTS; index = index + 1) begin
-                slot_q[index] <= {SLOT_FIELD_W{1'b0}};
+                host_regs_slot_q[index] <= {SLOT_FIELD_W{1'b0}};
             end
             for (index = 0; index < AJK_MAX_TYPES; index = index + 1) begin
-                type_q[index]   <= {TYPE_FIELD_W{1'b0}};
-                weight_q[index] <= {WEIGHT_FIELD_W{1'b0}};
+                host_regs_type_q[index]   <= {TYPE_FIELD_W{1'b0}};
+                host_regs_weight_q[index] <= {WEIGHT_FIELD_W{1'b0}};
             end
-        end else if (wr_cfg_write) begin
-            case (wr_select_q)
+        end else if (host_regs_wr_cfg_write) begin
+            case (host_regs_wr_select_q)
                 SEL_GEOMETRY: begin
-                    lift_l_q     <= wr_data_q[AJK_GEO_L_LSB+:4];
-                    lift_m_q     <= wr_data_q[AJK_GEO_M_LSB+:4];
-                    block_rows_q <= wr_data_q[AJK_GEO_ROWS_LSB+:3];
-                    block_cols_q <= wr_data_q[AJK_GEO_COLS_LSB+:4];
+                    host_regs_lift_l_q     <= host_regs_wr_data_q[AJK_GEO_L_LSB+:4];
+                    host_regs_lift_m_q     <= host_regs_wr_data_q[AJK_GEO_M_LSB+:4];
+                    host_regs_block_rows_q <= host_regs_wr_data_q[AJK_GEO_ROWS_LSB+:3];
+                    host_regs_block_cols_q <= host_regs_wr_data_q[AJK_GEO_COLS_LSB+:4];
                 end
                 SEL_DECODE: begin
-                    iter_cap_q <= wr_data_q[AJK_DEC_CAP_LSB+:8];
-                    damping_q  <= wr_data_q[AJK_DEC_ALPHA_LSB+:4];
-                    layered_q  <= wr_data_q[AJK_DEC_LAYERED];
+                    host_regs_iter_cap_q <= host_regs_wr_data_q[AJK_DEC_CAP_LSB+:8];
+                    host_regs_damping_q  <= host_regs_wr_data_q[AJK_DEC_ALPHA_LSB+:4];
+                    host_regs_layered_q  <= host_regs_wr_data_q[AJK_DEC_LAYERED];
                 end
                 SEL_TYPES: begin
-                    if (HAS_CLUSTER) type_count_q <= wr_data_q[4:0];
+                    if (HAS_CLUSTER) host_regs_type_count_q <= host_regs_wr_data_q[4:0];
                 end
                 SEL_ROW: begin
-                    row_weight_q[wr_row] <= wr_data_q[3:0];
+                    host_regs_row_weight_q[host_regs_wr_row] <= host_regs_wr_data_q[3:0];
                 end
                 SEL_PRIOR: begin
-                    prior_q[wr_col] <= wr_data_q[9:0];
+                    host_regs_prior_q[host_regs_wr_col] <= host_regs_wr_data_q[9:0];
                 end
                 SEL_SLOT: begin
-                    slot_q[wr_slot] <= {
-                        wr_data_q[AJK_SLOT_YEXP_LSB+:4],
-                        wr_data_q[AJK_SLOT_XEXP_LSB+:4],
-                        wr_data_q[AJK_SLOT_BCOL_LSB+:3]
+                    host_regs_slot_q[host_regs_wr_slot] <= {
+                        host_regs_wr_data_q[AJK_SLOT_YEXP_LSB+:4],
+                        host_regs_wr_data_q[AJK_SLOT_XEXP_LSB+:4],
+                        host_regs_wr_data_q[AJK_SLOT_BCOL_LSB+:3]
                     };
                 end
                 SEL_TYPE: begin
                     if (HAS_CLUSTER) begin
-                        type_q[wr_type] <= {
-                            wr_data_q[AJK_TYPE_S2B_LSB+:3],
-                            wr_data_q[AJK_TYPE_S2A_LSB+:3],
-                            wr_data_q[AJK_TYPE_S1B_LSB+:3],
-                            wr_data_q[AJK_TYPE_S1A_LSB+:3],
-                            wr_data_q[AJK_TYPE_ROW2_LSB+:2],
-                            wr_data_q[AJK_TYPE_ROW1_LSB+:2]
+                        host_regs_type_q[host_regs_wr_type] <= {
+                            host_regs_wr_data_q[AJK_TYPE_S2B_LSB+:3],
+                            host_regs_wr_data_q[AJK_TYPE_S2A_LSB+:3],
+                            host_regs_wr_data_q[AJK_TYPE_S1B_LSB+:3],
+                            host_regs_wr_data_q[AJK_TYPE_S1A_LSB+:3],
+                            host_regs_wr_data_q[AJK_TYPE_ROW2_LSB+:2],
+                            host_regs_wr_data_q[AJK_TYPE_ROW1_LSB+:2]
                         };
                     end
                 end
                 SEL_WEIGHT: begin
                     if (HAS_CLUSTER) begin
-                        weight_q[wr_type] <= {
-                            wr_data_q[AJK_TYPE_WPAIR_LSB+:6],
-                            wr_data_q[AJK_TYPE_WREM_LSB+:6]
+                        host_regs_weight_q[host_regs_wr_type] <= {
+                            host_regs_wr_data_q[AJK_TYPE_WPAIR_LSB+:6],
+                            host_regs_wr_data_q[AJK_TYPE_WREM_LSB+:6]
                         };
                     end
                 end
@@ -348,81 +348,81 @@ module ajk_host_regs #(
     end
 
     // READ CHANNEL
-    reg  [1:0]  rd_state_q;
-    reg         rd_ready_q;
-    reg  [4:0]  rd_word_q;
-    reg         rd_rvalid_q;
-    reg  [31:0] rd_rdata_q;
-    reg  [1:0]  rd_rresp_q;
-    reg  [31:0] rd_data;
+    reg  [1:0]  host_regs_rd_state_q;
+    reg         host_regs_rd_ready_q;
+    reg  [4:0]  host_regs_rd_word_q;
+    reg         host_regs_rd_rvalid_q;
+    reg  [31:0] host_regs_rd_rdata_q;
+    reg  [1:0]  host_regs_rd_rresp_q;
+    reg  [31:0] host_regs_rd_data;
 
-    reg  [3:0]  rd_select_q;
-    wire [1:0] rd_row    = rd_word_q[1:0];
-    wire [2:0] rd_col    = rd_word_q[2:0];
-    wire [4:0] rd_slot   = rd_word_q;
-    wire [3:0] rd_type   = rd_word_q[4:1];
+    reg  [3:0]  host_regs_rd_select_q;
+    wire [1:0] host_regs_rd_row    = host_regs_rd_word_q[1:0];
+    wire [2:0] host_regs_rd_col    = host_regs_rd_word_q[2:0];
+    wire [4:0] host_regs_rd_slot   = host_regs_rd_word_q;
+    wire [3:0] host_regs_rd_type   = host_regs_rd_word_q[4:1];
 
-    wire [SLOT_FIELD_W-1:0]   rd_slot_field   = slot_q[rd_slot];
-    wire [TYPE_FIELD_W-1:0]   rd_type_field   = type_q[rd_type];
-    wire [WEIGHT_FIELD_W-1:0] rd_weight_field = weight_q[rd_type];
+    wire [SLOT_FIELD_W-1:0]   host_regs_rd_slot_field   = host_regs_slot_q[host_regs_rd_slot];
+    wire [TYPE_FIELD_W-1:0]   host_regs_rd_type_field   = host_regs_type_q[host_regs_rd_type];
+    wire [WEIGHT_FIELD_W-1:0] host_regs_rd_weight_field = host_regs_weight_q[host_regs_rd_type];
 
     always @(*) begin
-        rd_data = 32'd0;
-        case (rd_select_q)
+        host_regs_rd_data = 32'd0;
+        case (host_regs_rd_select_q)
             SEL_ID: begin
-                rd_data[AJK_ID_LANES_LSB+:8]                    = LANES[7:0];
-                rd_data[AJK_ID_CLUSTER]                         = HAS_CLUSTER;
-                rd_data[AJK_ID_SOFT]                            = (SOFT_OUTPUT_ENABLE != 0);
-                rd_data[AJK_ID_ENGINES_LSB+:AJK_ENGINE_CNT_W]   = ID_ENGINES;
-                rd_data[AJK_ID_MAGIC_LSB+:16]                   = AJK_ID_MAGIC;
+                host_regs_rd_data[AJK_ID_LANES_LSB+:8]                    = LANES[7:0];
+                host_regs_rd_data[AJK_ID_CLUSTER]                         = HAS_CLUSTER;
+                host_regs_rd_data[AJK_ID_SOFT]                            = (SOFT_OUTPUT_ENABLE != 0);
+                host_regs_rd_data[AJK_ID_ENGINES_LSB+:AJK_ENGINE_CNT_W]   = ID_ENGINES;
+                host_regs_rd_data[AJK_ID_MAGIC_LSB+:16]                   = AJK_ID_MAGIC;
             end
             SEL_CTRL: begin
-                rd_data[AJK_CTRL_ENABLE]      = enable_q;
-                rd_data[AJK_CTRL_ATAG_LSB+:8] = abort_tag_q;
+                host_regs_rd_data[AJK_CTRL_ENABLE]      = host_regs_enable_q;
+                host_regs_rd_data[AJK_CTRL_ATAG_LSB+:8] = host_regs_abort_tag_q;
             end
             SEL_STATUS: begin
-                rd_data[AJK_STAT_ENABLED]    = enable_q;
-                rd_data[AJK_STAT_IDLE]       = host_idle;
-                rd_data[AJK_STAT_BUSY]       = seq_busy;
-                rd_data[AJK_STAT_COMMITTING] = committing;
-                rd_data[AJK_STAT_ERR_LSB+:4] = error_q;
+                host_regs_rd_data[AJK_STAT_ENABLED]    = host_regs_enable_q;
+                host_regs_rd_data[AJK_STAT_IDLE]       = host_idle;
+                host_regs_rd_data[AJK_STAT_BUSY]       = seq_busy;
+                host_regs_rd_data[AJK_STAT_COMMITTING] = host_regs_committing;
+                host_regs_rd_data[AJK_STAT_ERR_LSB+:4] = host_regs_error_q;
             end
             SEL_GEOMETRY: begin
-                rd_data[AJK_GEO_L_LSB+:4]    = lift_l_q;
-                rd_data[AJK_GEO_M_LSB+:4]    = lift_m_q;
-                rd_data[AJK_GEO_ROWS_LSB+:3] = block_rows_q;
-                rd_data[AJK_GEO_COLS_LSB+:4] = block_cols_q;
+                host_regs_rd_data[AJK_GEO_L_LSB+:4]    = host_regs_lift_l_q;
+                host_regs_rd_data[AJK_GEO_M_LSB+:4]    = host_regs_lift_m_q;
+                host_regs_rd_data[AJK_GEO_ROWS_LSB+:3] = host_regs_block_rows_q;
+                host_regs_rd_data[AJK_GEO_COLS_LSB+:4] = host_regs_block_cols_q;
             end
             SEL_DECODE: begin
-                rd_data[AJK_DEC_CAP_LSB+:8]   = iter_cap_q;
-                rd_data[AJK_DEC_ALPHA_LSB+:4] = damping_q;
-                rd_data[AJK_DEC_LAYERED]      = layered_q;
+                host_regs_rd_data[AJK_DEC_CAP_LSB+:8]   = host_regs_iter_cap_q;
+                host_regs_rd_data[AJK_DEC_ALPHA_LSB+:4] = host_regs_damping_q;
+                host_regs_rd_data[AJK_DEC_LAYERED]      = host_regs_layered_q;
             end
             SEL_TYPES: begin
-                rd_data[4:0] = type_count_q;
+                host_regs_rd_data[4:0] = host_regs_type_count_q;
             end
             SEL_ROW: begin
-                rd_data[3:0] = row_weight_q[rd_row];
+                host_regs_rd_data[3:0] = host_regs_row_weight_q[host_regs_rd_row];
             end
             SEL_PRIOR: begin
-                rd_data[9:0] = prior_q[rd_col];
+                host_regs_rd_data[9:0] = host_regs_prior_q[host_regs_rd_col];
             end
             SEL_SLOT: begin
-                rd_data[AJK_SLOT_BCOL_LSB+:3] = rd_slot_field[2:0];
-                rd_data[AJK_SLOT_XEXP_LSB+:4] = rd_slot_field[6:3];
-                rd_data[AJK_SLOT_YEXP_LSB+:4] = rd_slot_field[10:7];
+                host_regs_rd_data[AJK_SLOT_BCOL_LSB+:3] = host_regs_rd_slot_field[2:0];
+                host_regs_rd_data[AJK_SLOT_XEXP_LSB+:4] = host_regs_rd_slot_field[6:3];
+                host_regs_rd_data[AJK_SLOT_YEXP_LSB+:4] = host_regs_rd_slot_field[10:7];
             end
             SEL_TYPE: begin
-                rd_data[AJK_TYPE_ROW1_LSB+:2] = rd_type_field[1:0];
-                rd_data[AJK_TYPE_ROW2_LSB+:2] = rd_type_field[3:2];
-                rd_data[AJK_TYPE_S1A_LSB+:3]  = rd_type_field[6:4];
-                rd_data[AJK_TYPE_S1B_LSB+:3]  = rd_type_field[9:7];
-                rd_data[AJK_TYPE_S2A_LSB+:3]  = rd_type_field[12:10];
-                rd_data[AJK_TYPE_S2B_LSB+:3]  = rd_type_field[15:13];
+                host_regs_rd_data[AJK_TYPE_ROW1_LSB+:2] = host_regs_rd_type_field[1:0];
+                host_regs_rd_data[AJK_TYPE_ROW2_LSB+:2] = host_regs_rd_type_field[3:2];
+                host_regs_rd_data[AJK_TYPE_S1A_LSB+:3]  = host_regs_rd_type_field[6:4];
+                host_regs_rd_data[AJK_TYPE_S1B_LSB+:3]  = host_regs_rd_type_field[9:7];
+                host_regs_rd_data[AJK_TYPE_S2A_LSB+:3]  = host_regs_rd_type_field[12:10];
+                host_regs_rd_data[AJK_TYPE_S2B_LSB+:3]  = host_regs_rd_type_field[15:13];
             end
             SEL_WEIGHT: begin
-                rd_data[AJK_TYPE_WREM_LSB+:6]  = rd_weight_field[5:0];
-                rd_data[AJK_TYPE_WPAIR_LSB+:6] = rd_weight_field[11:6];
+                host_regs_rd_data[AJK_TYPE_WREM_LSB+:6]  = host_regs_rd_weight_field[5:0];
+                host_regs_rd_data[AJK_TYPE_WPAIR_LSB+:6] = host_regs_rd_weight_field[11:6];
             end
             default: ;
         endcase
@@ -430,27 +430,27 @@ module ajk_host_regs #(
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            rd_state_q  <= RD_IDLE;
-            rd_ready_q  <= 1'b0;
-            rd_rvalid_q <= 1'b0;
-            rd_rdata_q  <= 32'd0;
-            rd_rresp_q  <= RESP_OKAY;
+            host_regs_rd_state_q  <= RD_IDLE;
+            host_regs_rd_ready_q  <= 1'b0;
+            host_regs_rd_rvalid_q <= 1'b0;
+            host_regs_rd_rdata_q  <= 32'd0;
+            host_regs_rd_rresp_q  <= RESP_OKAY;
         end else begin
-            rd_ready_q <= !rd_ready_q && (rd_state_q == RD_IDLE) && s_axil_arvalid;
-            case (rd_state_q)
+            host_regs_rd_ready_q <= !host_regs_rd_ready_q && (host_regs_rd_state_q == RD_IDLE) && s_axil_arvalid;
+            case (host_regs_rd_state_q)
                 RD_IDLE: begin
-                    if (rd_ready_q) rd_state_q <= RD_EXEC;
+                    if (host_regs_rd_ready_q) host_regs_rd_state_q <= RD_EXEC;
                 end
                 RD_EXEC: begin
-                    rd_state_q  <= RD_RESP;
-                    rd_rvalid_q <= 1'b1;
-                    rd_rdata_q  <= rd_data;
-                    rd_rresp_q  <= (rd_select_q == SEL_NONE) ? RESP_SLVERR : RESP_OKAY;
+                    host_regs_rd_state_q  <= RD_RESP;
+                    host_regs_rd_rvalid_q <= 1'b1;
+                    host_regs_rd_rdata_q  <= host_regs_rd_data;
+                    host_regs_rd_rresp_q  <= (host_regs_rd_select_q == SEL_NONE) ? RESP_SLVERR : RESP_OKAY;
                 end
                 default: begin
                     if (s_axil_rready) begin
-                        rd_state_q  <= RD_IDLE;
-                        rd_rvalid_q <= 1'b0;
+                        host_regs_rd_state_q  <= RD_IDLE;
+                        host_regs_rd_rvalid_q <= 1'b0;
                     end
                 end
             endcase
@@ -459,62 +459,62 @@ module ajk_host_regs #(
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            rd_select_q <= SEL_NONE;
-        end else if (rd_ready_q) begin
-            rd_select_q <= decode_select(s_axil_araddr);
+            host_regs_rd_select_q <= SEL_NONE;
+        end else if (host_regs_rd_ready_q) begin
+            host_regs_rd_select_q <= decode_select(s_axil_araddr);
         end
     end
 
     always @(posedge clk) begin
-        if (rd_ready_q) rd_word_q <= s_axil_araddr[6:2];
+        if (host_regs_rd_ready_q) host_regs_rd_word_q <= s_axil_araddr[6:2];
     end
 
     // OUTPUTS
-    assign s_axil_awready    = wr_ready_q;
-    assign s_axil_wready     = wr_ready_q;
-    assign s_axil_bvalid     = wr_bvalid_q;
-    assign s_axil_bresp      = wr_bresp_q;
-    assign s_axil_arready    = rd_ready_q;
-    assign s_axil_rvalid     = rd_rvalid_q;
-    assign s_axil_rdata      = rd_rdata_q;
-    assign s_axil_rresp      = rd_rresp_q;
+    assign s_axil_awready    = host_regs_wr_ready_q;
+    assign s_axil_wready     = host_regs_wr_ready_q;
+    assign s_axil_bvalid     = host_regs_wr_bvalid_q;
+    assign s_axil_bresp      = host_regs_wr_bresp_q;
+    assign s_axil_arready    = host_regs_rd_ready_q;
+    assign s_axil_rvalid     = host_regs_rd_rvalid_q;
+    assign s_axil_rdata      = host_regs_rd_rdata_q;
+    assign s_axil_rresp      = host_regs_rd_rresp_q;
 
-    assign regs_commit_start = commit_start_q;
-    assign regs_enable       = enable_q;
-    assign host_abort_valid  = abort_valid_q;
-    assign host_abort_tag    = abort_tag_q;
+    assign host_regs_commit_start = host_regs_commit_start_q;
+    assign host_regs_enable       = host_regs_enable_q;
+    assign host_abort_valid  = host_regs_abort_valid_q;
+    assign host_abort_tag    = host_regs_abort_tag_q;
 
-    assign regs_lift_l       = lift_l_q;
-    assign regs_lift_m       = lift_m_q;
-    assign regs_block_rows   = block_rows_q;
-    assign regs_block_cols   = block_cols_q;
-    assign regs_iter_cap     = iter_cap_q;
-    assign regs_damping      = damping_q;
-    assign regs_layered      = layered_q;
-    assign regs_type_count   = type_count_q;
+    assign host_regs_lift_l       = host_regs_lift_l_q;
+    assign host_regs_lift_m       = host_regs_lift_m_q;
+    assign host_regs_block_rows   = host_regs_block_rows_q;
+    assign host_regs_block_cols   = host_regs_block_cols_q;
+    assign host_regs_iter_cap     = host_regs_iter_cap_q;
+    assign host_regs_damping      = host_regs_damping_q;
+    assign host_regs_layered      = host_regs_layered_q;
+    assign host_regs_type_count   = host_regs_type_count_q;
 
     genvar entry;
     generate
         for (entry = 0; entry < AJK_MAX_BLOCK_ROWS; entry = entry + 1) begin : g_row
-            assign regs_row_weight[entry*4+:4] = row_weight_q[entry];
+            assign host_regs_row_weight[entry*4+:4] = host_regs_row_weight_q[entry];
         end
         for (entry = 0; entry < AJK_MAX_BLOCK_COLS; entry = entry + 1) begin : g_prior
-            assign regs_prior[entry*10+:10] = prior_q[entry];
+            assign host_regs_prior[entry*10+:10] = host_regs_prior_q[entry];
         end
         for (entry = 0; entry < SLOTS; entry = entry + 1) begin : g_slot
-            assign regs_slot_bcol[entry*3+:3]  = slot_q[entry][2:0];
-            assign regs_slot_x_exp[entry*4+:4] = slot_q[entry][6:3];
-            assign regs_slot_y_exp[entry*4+:4] = slot_q[entry][10:7];
+            assign host_regs_slot_bcol[entry*3+:3]  = host_regs_slot_q[entry][2:0];
+            assign host_regs_slot_x_exp[entry*4+:4] = host_regs_slot_q[entry][6:3];
+            assign host_regs_slot_y_exp[entry*4+:4] = host_regs_slot_q[entry][10:7];
         end
         for (entry = 0; entry < AJK_MAX_TYPES; entry = entry + 1) begin : g_type
-            assign regs_type_row1[entry*2+:2]   = type_q[entry][1:0];
-            assign regs_type_row2[entry*2+:2]   = type_q[entry][3:2];
-            assign regs_type_slot1a[entry*3+:3] = type_q[entry][6:4];
-            assign regs_type_slot1b[entry*3+:3] = type_q[entry][9:7];
-            assign regs_type_slot2a[entry*3+:3] = type_q[entry][12:10];
-            assign regs_type_slot2b[entry*3+:3] = type_q[entry][15:13];
-            assign regs_type_w_rem[entry*6+:6]  = weight_q[entry][5:0];
-            assign regs_type_w_pair[entry*6+:6] = weight_q[entry][11:6];
+            assign host_regs_type_row1[entry*2+:2]   = host_regs_type_q[entry][1:0];
+            assign host_regs_type_row2[entry*2+:2]   = host_regs_type_q[entry][3:2];
+            assign host_regs_type_slot1a[entry*3+:3] = host_regs_type_q[entry][6:4];
+            assign host_regs_type_slot1b[entry*3+:3] = host_regs_type_q[entry][9:7];
+            assign host_regs_type_slot2a[entry*3+:3] = host_regs_type_q[entry][12:10];
+            assign host_regs_type_slot2b[entry*3+:3] = host_regs_type_q[entry][15:13];
+            assign host_regs_type_w_rem[entry*6+:6]  = host_regs_weight_q[entry][5:0];
+            assign host_regs_type_w_pair[entry*6+:6] = host_regs_weight_q[entry][11:6];
         end
     endgenerate
 

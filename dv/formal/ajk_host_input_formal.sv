@@ -17,8 +17,8 @@ module ajk_host_input_formal (
   wire [  7:0] host_job_tag;
   wire [  1:0] host_job_error;
   wire [143:0] host_job_syndrome;
-  wire         input_receiving;
-  wire         input_full;
+  wire         host_input_receiving;
+  wire         host_input_full;
 
   ajk_host_input u_dut (
       .clk               (clk),
@@ -35,8 +35,8 @@ module ajk_host_input_formal (
       .host_job_error    (host_job_error),
       .host_job_syndrome (host_job_syndrome),
       .seq_job_take      (seq_job_take),
-      .input_receiving   (input_receiving),
-      .input_full        (input_full)
+      .host_input_receiving   (host_input_receiving),
+      .host_input_full        (host_input_full)
   );
 
   ajk_host_input_props #(
@@ -56,8 +56,8 @@ module ajk_host_input_formal (
       .host_job_error    (host_job_error),
       .host_job_syndrome (host_job_syndrome),
       .seq_job_take      (seq_job_take),
-      .input_receiving   (input_receiving),
-      .input_full        (input_full)
+      .host_input_receiving   (host_input_receiving),
+      .host_input_full        (host_input_full)
   );
 
 endmodule

@@ -17,8 +17,8 @@ module ajk_host_input_props #(
     input wire [  1:0] host_job_error,
     input wire [143:0] host_job_syndrome,
     input wire         seq_job_take,
-    input wire         input_receiving,
-    input wire         input_full
+    input wire         host_input_receiving,
+    input wire         host_input_full
 );
 
   `include "ajk_defs.vh"
@@ -145,10 +145,10 @@ module ajk_host_input_props #(
   assert property (@(posedge clk) disable iff (!rst_n) !packet_open_q || s_axis_synd_tready);
 
   host_input_receiving_state :
-  assert property (@(posedge clk) disable iff (!rst_n) input_receiving == packet_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n) host_input_receiving == packet_open_q);
 
   host_input_full_state :
-  assert property (@(posedge clk) disable iff (!rst_n) input_full == job_held_q);
+  assert property (@(posedge clk) disable iff (!rst_n) host_input_full == job_held_q);
 
   host_input_one_job_per_packet :
   assert property (@(posedge clk) disable iff (!rst_n) host_job_valid == job_held_q);

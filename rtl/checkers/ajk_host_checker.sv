@@ -3,7 +3,8 @@
 module ajk_host_checker #(
     parameter integer LANES              = 121,
     parameter integer CLUSTER_ENABLE     = 1,
-    parameter integer SOFT_OUTPUT_ENABLE = 1
+    parameter integer SOFT_OUTPUT_ENABLE = 1,
+    parameter integer CLU_ENGINES        = 3
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -38,11 +39,11 @@ module ajk_host_checker #(
     input logic                 m_axis_soft_tlast,
 
     // INTERNAL STATE
-    input logic                 input_receiving,
+    input logic                 host_input_receiving,
     input logic                 host_idle,
-    input logic                 regs_commit_start,
-    input logic                 commit_done,
-    input logic [3:0]           commit_error,
+    input logic                 host_regs_commit_start,
+    input logic                 host_commit_done,
+    input logic [3:0]           host_commit_error,
 
     // SEQUENCER AND OUTPUT UNIT
     input logic                 host_job_valid,
@@ -93,33 +94,39 @@ module ajk_host_checker #(
     input logic [15:0]          cfg_type_xchg_word_off,
     input logic [16*7-1:0]      cfg_type_xchg_group_rot,
     input logic [16*4-1:0]      cfg_type_xchg_lane_rot,
+    input logic [4:0]           cfg_cpass_count,
+    input logic [16*2-1:0]      cfg_cpass_row1,
+    input logic [16*2-1:0]      cfg_cpass_row2,
+    input logic [16*CLU_ENGINES-1:0]   cfg_cpass_engine_en,
+    input logic [16*CLU_ENGINES*4-1:0] cfg_cpass_type,
+    input logic [16*CLU_ENGINES*8-1:0] cfg_cpass_entry,
 
     // RAW CONFIGURATION
-    input logic [3:0]           regs_lift_l,
-    input logic [3:0]           regs_lift_m,
-    input logic [2:0]           regs_block_rows,
-    input logic [3:0]           regs_block_cols,
-    input logic [7:0]           regs_iter_cap,
-    input logic [3:0]           regs_damping,
-    input logic                 regs_layered,
-    input logic [4:0]           regs_type_count,
-    input logic [15:0]          regs_row_weight,
-    input logic [8*10-1:0]      regs_prior,
-    input logic [32*3-1:0]      regs_slot_bcol,
-    input logic [32*4-1:0]      regs_slot_x_exp,
-    input logic [32*4-1:0]      regs_slot_y_exp,
-    input logic [16*2-1:0]      regs_type_row1,
-    input logic [16*2-1:0]      regs_type_row2,
-    input logic [16*3-1:0]      regs_type_slot1a,
-    input logic [16*3-1:0]      regs_type_slot1b,
-    input logic [16*3-1:0]      regs_type_slot2a,
-    input logic [16*3-1:0]      regs_type_slot2b,
-    input logic [16*6-1:0]      regs_type_w_rem,
-    input logic [16*6-1:0]      regs_type_w_pair
+    input logic [3:0]           host_regs_lift_l,
+    input logic [3:0]           host_regs_lift_m,
+    input logic [2:0]           host_regs_block_rows,
+    input logic [3:0]           host_regs_block_cols,
+    input logic [7:0]           host_regs_iter_cap,
+    input logic [3:0]           host_regs_damping,
+    input logic                 host_regs_layered,
+    input logic [4:0]           host_regs_type_count,
+    input logic [15:0]          host_regs_row_weight,
+    input logic [8*10-1:0]      host_regs_prior,
+    input logic [32*3-1:0]      host_regs_slot_bcol,
+    input logic [32*4-1:0]      host_regs_slot_x_exp,
+    input logic [32*4-1:0]      host_regs_slot_y_exp,
+    input logic [16*2-1:0]      host_regs_type_row1,
+    input logic [16*2-1:0]      host_regs_type_row2,
+    input logic [16*3-1:0]      host_regs_type_slot1a,
+    input logic [16*3-1:0]      host_regs_type_slot1b,
+    input logic [16*3-1:0]      host_regs_type_slot2a,
+    input logic [16*3-1:0]      host_regs_type_slot2b,
+    input logic [16*6-1:0]      host_regs_type_w_rem,
+    input logic [16*6-1:0]      host_regs_type_w_pair
 );
 
     localparam int COMMIT_LIMIT = 2000;
-    localparam int CFG_BITS     = LANES * 4 + 1281;
+    localparam int CFG_BITS     = LANES * 4 + 1281 + 69 + 16 * CLU_ENGINES * 13;
     localparam int RAW_BITS     = 929;
 
     // BUNDLES
@@ -130,14 +137,15 @@ module ajk_host_checker #(
         cfg_slot_group_rot, cfg_slot_lane_rot, cfg_prior, cfg_type_count, cfg_type_row1,
         cfg_type_row2, cfg_type_slot1a, cfg_type_slot1b, cfg_type_slot2a, cfg_type_slot2b,
         cfg_type_w_rem, cfg_type_w_pair, cfg_type_xchg_word_off, cfg_type_xchg_group_rot,
-        cfg_type_xchg_lane_rot
+        cfg_type_xchg_lane_rot, cfg_cpass_count, cfg_cpass_row1, cfg_cpass_row2, cfg_cpass_engine_en,
+        cfg_cpass_type, cfg_cpass_entry
     };
 
     wire [RAW_BITS-1:0] raw_bundle = {
-        regs_lift_l, regs_lift_m, regs_block_rows, regs_block_cols, regs_iter_cap, regs_damping,
-        regs_layered, regs_type_count, regs_row_weight, regs_prior, regs_slot_bcol,
-        regs_slot_x_exp, regs_slot_y_exp, regs_type_row1, regs_type_row2, regs_type_slot1a,
-        regs_type_slot1b, regs_type_slot2a, regs_type_slot2b, regs_type_w_rem, regs_type_w_pair
+        host_regs_lift_l, host_regs_lift_m, host_regs_block_rows, host_regs_block_cols, host_regs_iter_cap, host_regs_damping,
+        host_regs_layered, host_regs_type_count, host_regs_row_weight, host_regs_prior, host_regs_slot_bcol,
+        host_regs_slot_x_exp, host_regs_slot_y_exp, host_regs_type_row1, host_regs_type_row2, host_regs_type_slot1a,
+        host_regs_type_slot1b, host_regs_type_slot2a, host_regs_type_slot2b, host_regs_type_w_rem, host_regs_type_w_pair
     };
 
     // TRACKING
@@ -180,8 +188,8 @@ module ajk_host_checker #(
         end else begin
             writes_open <= writes_open + {1'b0, aw_fire} - {1'b0, b_fire};
             reads_open  <= reads_open + {1'b0, ar_fire} - {1'b0, r_fire};
-            if (regs_commit_start) committing <= 1'b1;
-            else if (commit_done) committing <= 1'b0;
+            if (host_regs_commit_start) committing <= 1'b1;
+            else if (host_commit_done) committing <= 1'b0;
             commit_cycles <= committing ? commit_cycles + 1 : 0;
             if (out_res_valid) begin
                 res_expect <= res_beats;
@@ -237,9 +245,9 @@ module ajk_host_checker #(
     a_commit_bound: assert property (@(posedge clk) disable iff (!rst_n)
         commit_cycles < COMMIT_LIMIT);
     a_commit_when_idle: assert property (@(posedge clk) disable iff (!rst_n)
-        regs_commit_start |-> !cfg_enable && !committing);
+        host_regs_commit_start |-> !cfg_enable && !committing);
     a_enable_after_commit: assert property (@(posedge clk) disable iff (!rst_n)
-        $rose(cfg_enable) |-> $past(commit_done) && $past(commit_error) == 4'd0);
+        $rose(cfg_enable) |-> $past(host_commit_done) && $past(host_commit_error) == 4'd0);
     a_enable_low_in_commit: assert property (@(posedge clk) disable iff (!rst_n)
         committing |-> !cfg_enable);
     a_cfg_only_in_commit: assert property (@(posedge clk) disable iff (!rst_n)
@@ -249,9 +257,20 @@ module ajk_host_checker #(
     a_raw_written_when_open: assert property (@(posedge clk) disable iff (!rst_n)
         $changed(raw_bundle) |-> $past(!cfg_enable && host_idle));
 
+    // PASS TABLE
+    generate
+        if (CLUSTER_ENABLE == 0) begin : g_no_cluster
+            a_cpass_empty: assert property (@(posedge clk) disable iff (!rst_n)
+                cfg_cpass_count == 5'd0 && cfg_cpass_engine_en == '0 && cfg_cpass_entry == '0 &&
+                cfg_cpass_type == '0);
+        end
+    endgenerate
+    a_cpass_count_bound: assert property (@(posedge clk) disable iff (!rst_n)
+        cfg_enable |-> cfg_cpass_count <= cfg_type_count);
+
     // SYNDROME INPUT
     a_start_needs_enable: assert property (@(posedge clk) disable iff (!rst_n)
-        s_axis_synd_tvalid && s_axis_synd_tready && !input_receiving |-> cfg_enable);
+        s_axis_synd_tvalid && s_axis_synd_tready && !host_input_receiving |-> cfg_enable);
     a_ready_needs_room: assert property (@(posedge clk) disable iff (!rst_n)
         s_axis_synd_tready |-> !host_job_valid);
     a_job_hold: assert property (@(posedge clk) disable iff (!rst_n)
@@ -326,9 +345,9 @@ module ajk_host_checker #(
 
     // COVER
     c_commit_pass: cover property (@(posedge clk) disable iff (!rst_n)
-        commit_done && commit_error == 4'd0);
+        host_commit_done && host_commit_error == 4'd0);
     c_commit_fail: cover property (@(posedge clk) disable iff (!rst_n)
-        commit_done && commit_error != 4'd0);
+        host_commit_done && host_commit_error != 4'd0);
     c_short_job: cover property (@(posedge clk) disable iff (!rst_n)
         host_job_valid && host_job_error == 2'd1);
     c_long_job: cover property (@(posedge clk) disable iff (!rst_n)
@@ -336,12 +355,13 @@ module ajk_host_checker #(
     c_res_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
         m_axis_res_tvalid && !m_axis_res_tready);
     c_enable_drop_in_packet: cover property (@(posedge clk) disable iff (!rst_n)
-        input_receiving && !cfg_enable);
+        host_input_receiving && !cfg_enable);
 
 endmodule
 
 bind ajk_host ajk_host_checker #(
     .LANES             (LANES),
     .CLUSTER_ENABLE    (CLUSTER_ENABLE),
-    .SOFT_OUTPUT_ENABLE(SOFT_OUTPUT_ENABLE)
+    .SOFT_OUTPUT_ENABLE(SOFT_OUTPUT_ENABLE),
+    .CLU_ENGINES       (CLU_ENGINES)
 ) u_host_checker (.*);
