@@ -133,6 +133,12 @@ signal                 from   width  meaning
 ``host_abort_tag``     host   8      ``CTRL.ABORT_TAG`` of that write
 =====================  =====  =====  ===============================================
 
+The sequencer keeps what it derives from the configuration alone (the first
+row of an iteration, which cluster passes read two rows, which pass is the
+last) in registers that load every cycle and are not reset. A job therefore
+must not start in the cycle after the configuration changes, and none can,
+because a packet is accepted only after the commit has ended.
+
 Read beats
 ----------
 
