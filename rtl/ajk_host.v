@@ -6,151 +6,151 @@ module ajk_host #(
     parameter integer SOFT_OUTPUT_ENABLE = 1,
     parameter integer CLU_ENGINES        = 3
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // REGISTERS
-    input  wire                s_axil_awvalid,
-    output wire                s_axil_awready,
-    input  wire [11:0]         s_axil_awaddr,
-    input  wire [2:0]          s_axil_awprot,
-    input  wire                s_axil_wvalid,
-    output wire                s_axil_wready,
-    input  wire [31:0]         s_axil_wdata,
-    input  wire [3:0]          s_axil_wstrb,
-    output wire                s_axil_bvalid,
-    input  wire                s_axil_bready,
-    output wire [1:0]          s_axil_bresp,
-    input  wire                s_axil_arvalid,
-    output wire                s_axil_arready,
-    input  wire [11:0]         s_axil_araddr,
-    input  wire [2:0]          s_axil_arprot,
-    output wire                s_axil_rvalid,
-    input  wire                s_axil_rready,
-    output wire [31:0]         s_axil_rdata,
-    output wire [1:0]          s_axil_rresp,
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [11:0] s_axil_awaddr,
+    input  wire [ 2:0] s_axil_awprot,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    output wire [ 1:0] s_axil_bresp,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    input  wire [11:0] s_axil_araddr,
+    input  wire [ 2:0] s_axil_arprot,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
 
     // SYNDROME INPUT
-    input  wire                s_axis_synd_tvalid,
-    output wire                s_axis_synd_tready,
-    input  wire [63:0]         s_axis_synd_tdata,
-    input  wire [7:0]          s_axis_synd_tuser,
-    input  wire                s_axis_synd_tlast,
+    input  wire        s_axis_synd_tvalid,
+    output wire        s_axis_synd_tready,
+    input  wire [63:0] s_axis_synd_tdata,
+    input  wire [ 7:0] s_axis_synd_tuser,
+    input  wire        s_axis_synd_tlast,
 
     // RESULT OUTPUT
-    output wire                m_axis_res_tvalid,
-    input  wire                m_axis_res_tready,
-    output wire [63:0]         m_axis_res_tdata,
-    output wire [7:0]          m_axis_res_tuser,
-    output wire                m_axis_res_tlast,
+    output wire        m_axis_res_tvalid,
+    input  wire        m_axis_res_tready,
+    output wire [63:0] m_axis_res_tdata,
+    output wire [ 7:0] m_axis_res_tuser,
+    output wire        m_axis_res_tlast,
 
     // SOFT OUTPUT
-    output wire                m_axis_soft_tvalid,
-    input  wire                m_axis_soft_tready,
-    output wire [63:0]         m_axis_soft_tdata,
-    output wire [7:0]          m_axis_soft_tuser,
-    output wire                m_axis_soft_tlast,
+    output wire        m_axis_soft_tvalid,
+    input  wire        m_axis_soft_tready,
+    output wire [63:0] m_axis_soft_tdata,
+    output wire [ 7:0] m_axis_soft_tuser,
+    output wire        m_axis_soft_tlast,
 
     // DERIVED CONFIGURATION
-    output wire                cfg_enable,
-    output wire [3:0]           cfg_lift_l,
-    output wire [3:0]           cfg_lift_m,
-    output wire                 cfg_fold2,
-    output wire [6:0]           cfg_lane_count,
-    output wire [LANES*4-1:0]   cfg_lane_j,
-    output wire [2:0]           cfg_block_rows,
-    output wire [3:0]           cfg_block_cols,
-    output wire [8:0]           cfg_columns,
-    output wire [7:0]           cfg_rows,
-    output wire [7:0]           cfg_iter_cap,
-    output wire [3:0]           cfg_damping,
-    output wire                 cfg_layered,
-    output wire [15:0]          cfg_row_weight,
-    output wire [3:0]           cfg_row_plain,
-    output wire [2:0]           cfg_plain_count,
-    output wire [32*3-1:0]      cfg_slot_bcol,
-    output wire [31:0]          cfg_slot_word_off,
-    output wire [32*7-1:0]      cfg_slot_group_rot,
-    output wire [32*4-1:0]      cfg_slot_lane_rot,
-    output wire [8*10-1:0]      cfg_prior,
-    output wire [4:0]           cfg_type_count,
-    output wire [16*2-1:0]      cfg_type_row1,
-    output wire [16*2-1:0]      cfg_type_row2,
-    output wire [16*3-1:0]      cfg_type_slot1a,
-    output wire [16*3-1:0]      cfg_type_slot1b,
-    output wire [16*3-1:0]      cfg_type_slot2a,
-    output wire [16*3-1:0]      cfg_type_slot2b,
-    output wire [16*6-1:0]      cfg_type_w_rem,
-    output wire [16*6-1:0]      cfg_type_w_pair,
-    output wire [15:0]          cfg_type_xchg_word_off,
-    output wire [16*7-1:0]      cfg_type_xchg_group_rot,
-    output wire [16*4-1:0]      cfg_type_xchg_lane_rot,
-    output wire [4:0]           cfg_cpass_count,
-    output wire [16*2-1:0]      cfg_cpass_row1,
-    output wire [16*2-1:0]      cfg_cpass_row2,
-    output wire [16*CLU_ENGINES-1:0]   cfg_cpass_engine_en,
+    output wire                        cfg_enable,
+    output wire [                 3:0] cfg_lift_l,
+    output wire [                 3:0] cfg_lift_m,
+    output wire                        cfg_fold2,
+    output wire [                 6:0] cfg_lane_count,
+    output wire [         LANES*4-1:0] cfg_lane_j,
+    output wire [                 2:0] cfg_block_rows,
+    output wire [                 3:0] cfg_block_cols,
+    output wire [                 8:0] cfg_columns,
+    output wire [                 7:0] cfg_rows,
+    output wire [                 7:0] cfg_iter_cap,
+    output wire [                 3:0] cfg_damping,
+    output wire                        cfg_layered,
+    output wire [                15:0] cfg_row_weight,
+    output wire [                 3:0] cfg_row_plain,
+    output wire [                 2:0] cfg_plain_count,
+    output wire [            32*3-1:0] cfg_slot_bcol,
+    output wire [                31:0] cfg_slot_word_off,
+    output wire [            32*7-1:0] cfg_slot_group_rot,
+    output wire [            32*4-1:0] cfg_slot_lane_rot,
+    output wire [            8*10-1:0] cfg_prior,
+    output wire [                 4:0] cfg_type_count,
+    output wire [            16*2-1:0] cfg_type_row1,
+    output wire [            16*2-1:0] cfg_type_row2,
+    output wire [            16*3-1:0] cfg_type_slot1a,
+    output wire [            16*3-1:0] cfg_type_slot1b,
+    output wire [            16*3-1:0] cfg_type_slot2a,
+    output wire [            16*3-1:0] cfg_type_slot2b,
+    output wire [            16*6-1:0] cfg_type_w_rem,
+    output wire [            16*6-1:0] cfg_type_w_pair,
+    output wire [                15:0] cfg_type_xchg_word_off,
+    output wire [            16*7-1:0] cfg_type_xchg_group_rot,
+    output wire [            16*4-1:0] cfg_type_xchg_lane_rot,
+    output wire [                 4:0] cfg_cpass_count,
+    output wire [            16*2-1:0] cfg_cpass_row1,
+    output wire [            16*2-1:0] cfg_cpass_row2,
+    output wire [  16*CLU_ENGINES-1:0] cfg_cpass_engine_en,
     output wire [16*CLU_ENGINES*4-1:0] cfg_cpass_type,
     output wire [16*CLU_ENGINES*8-1:0] cfg_cpass_entry,
 
     // SEQUENCER
-    output wire                host_job_valid,
-    output wire [7:0]          host_job_tag,
-    output wire [1:0]          host_job_error,
-    output wire [143:0]        host_job_syndrome,
-    input  wire                seq_job_take,
-    input  wire                seq_busy,
-    input  wire                out_idle,
-    output wire                host_abort_valid,
-    output wire [7:0]          host_abort_tag,
+    output wire         host_job_valid,
+    output wire [  7:0] host_job_tag,
+    output wire [  1:0] host_job_error,
+    output wire [143:0] host_job_syndrome,
+    input  wire         seq_job_take,
+    input  wire         seq_busy,
+    input  wire         out_idle,
+    output wire         host_abort_valid,
+    output wire [  7:0] host_abort_tag,
 
     // OUTPUT UNIT
-    input  wire                out_res_valid,
-    input  wire [63:0]         out_res_status,
-    input  wire [287:0]        out_res_correction,
-    output wire                host_res_ready,
-    input  wire                out_soft_valid,
-    input  wire [288*16-1:0]   out_soft_record,
-    output wire                host_soft_ready
+    input  wire              out_res_valid,
+    input  wire [      63:0] out_res_status,
+    input  wire [     287:0] out_res_correction,
+    output wire              host_res_ready,
+    input  wire              out_soft_valid,
+    input  wire [288*16-1:0] out_soft_record,
+    output wire              host_soft_ready
 );
 
     // RAW CONFIGURATION
-    wire [3:0]           host_regs_lift_l;
-    wire [3:0]           host_regs_lift_m;
-    wire [2:0]           host_regs_block_rows;
-    wire [3:0]           host_regs_block_cols;
-    wire [7:0]           host_regs_iter_cap;
-    wire [3:0]           host_regs_damping;
-    wire                 host_regs_layered;
-    wire [4:0]           host_regs_type_count;
-    wire [15:0]          host_regs_row_weight;
-    wire [8*10-1:0]      host_regs_prior;
-    wire [32*3-1:0]      host_regs_slot_bcol;
-    wire [32*4-1:0]      host_regs_slot_x_exp;
-    wire [32*4-1:0]      host_regs_slot_y_exp;
-    wire [16*2-1:0]      host_regs_type_row1;
-    wire [16*2-1:0]      host_regs_type_row2;
-    wire [16*3-1:0]      host_regs_type_slot1a;
-    wire [16*3-1:0]      host_regs_type_slot1b;
-    wire [16*3-1:0]      host_regs_type_slot2a;
-    wire [16*3-1:0]      host_regs_type_slot2b;
-    wire [16*6-1:0]      host_regs_type_w_rem;
-    wire [16*6-1:0]      host_regs_type_w_pair;
+    wire [     3:0] host_regs_lift_l;
+    wire [     3:0] host_regs_lift_m;
+    wire [     2:0] host_regs_block_rows;
+    wire [     3:0] host_regs_block_cols;
+    wire [     7:0] host_regs_iter_cap;
+    wire [     3:0] host_regs_damping;
+    wire            host_regs_layered;
+    wire [     4:0] host_regs_type_count;
+    wire [    15:0] host_regs_row_weight;
+    wire [8*10-1:0] host_regs_prior;
+    wire [32*3-1:0] host_regs_slot_bcol;
+    wire [32*4-1:0] host_regs_slot_x_exp;
+    wire [32*4-1:0] host_regs_slot_y_exp;
+    wire [16*2-1:0] host_regs_type_row1;
+    wire [16*2-1:0] host_regs_type_row2;
+    wire [16*3-1:0] host_regs_type_slot1a;
+    wire [16*3-1:0] host_regs_type_slot1b;
+    wire [16*3-1:0] host_regs_type_slot2a;
+    wire [16*3-1:0] host_regs_type_slot2b;
+    wire [16*6-1:0] host_regs_type_w_rem;
+    wire [16*6-1:0] host_regs_type_w_pair;
 
     // COMMIT HANDSHAKE
-    wire        host_regs_commit_start;
-    wire        host_commit_done;
-    wire [3:0]  host_commit_error;
+    wire            host_regs_commit_start;
+    wire            host_commit_done;
+    wire [     3:0] host_commit_error;
 
     // INPUT STATE
-    wire        host_input_receiving;
-    wire        host_input_full;
+    wire            host_input_receiving;
+    wire            host_input_full;
 
-    wire        unused_prot = ^{s_axil_awprot, s_axil_arprot};
+    wire            unused_prot = ^{s_axil_awprot, s_axil_arprot};
 
     // IDLE
     // The output unit still reads the configuration while it packs the last
     // result, so a commit waits for it as well.
-    wire host_idle = !host_input_receiving && !host_input_full && !seq_busy && out_idle;
+    wire            host_idle = !host_input_receiving && !host_input_full && !seq_busy && out_idle;
 
     // REGISTER FILE
     ajk_host_regs #(
@@ -159,54 +159,54 @@ module ajk_host #(
         .SOFT_OUTPUT_ENABLE(SOFT_OUTPUT_ENABLE),
         .CLU_ENGINES       (CLU_ENGINES)
     ) u_regs (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .s_axil_awvalid    (s_axil_awvalid),
-        .s_axil_awready    (s_axil_awready),
-        .s_axil_awaddr     (s_axil_awaddr),
-        .s_axil_wvalid     (s_axil_wvalid),
-        .s_axil_wready     (s_axil_wready),
-        .s_axil_wdata      (s_axil_wdata),
-        .s_axil_wstrb      (s_axil_wstrb),
-        .s_axil_bvalid     (s_axil_bvalid),
-        .s_axil_bready     (s_axil_bready),
-        .s_axil_bresp      (s_axil_bresp),
-        .s_axil_arvalid    (s_axil_arvalid),
-        .s_axil_arready    (s_axil_arready),
-        .s_axil_araddr     (s_axil_araddr),
-        .s_axil_rvalid     (s_axil_rvalid),
-        .s_axil_rready     (s_axil_rready),
-        .s_axil_rdata      (s_axil_rdata),
-        .s_axil_rresp      (s_axil_rresp),
-        .host_idle         (host_idle),
-        .seq_busy          (seq_busy),
-        .host_regs_commit_start (host_regs_commit_start),
-        .host_commit_done       (host_commit_done),
-        .host_commit_error      (host_commit_error),
-        .host_regs_enable       (cfg_enable),
-        .host_abort_valid  (host_abort_valid),
-        .host_abort_tag    (host_abort_tag),
-        .host_regs_lift_l            (host_regs_lift_l),
-        .host_regs_lift_m            (host_regs_lift_m),
-        .host_regs_block_rows        (host_regs_block_rows),
-        .host_regs_block_cols        (host_regs_block_cols),
-        .host_regs_iter_cap          (host_regs_iter_cap),
-        .host_regs_damping           (host_regs_damping),
-        .host_regs_layered           (host_regs_layered),
-        .host_regs_type_count        (host_regs_type_count),
-        .host_regs_row_weight        (host_regs_row_weight),
-        .host_regs_prior             (host_regs_prior),
-        .host_regs_slot_bcol         (host_regs_slot_bcol),
-        .host_regs_slot_x_exp        (host_regs_slot_x_exp),
-        .host_regs_slot_y_exp        (host_regs_slot_y_exp),
-        .host_regs_type_row1         (host_regs_type_row1),
-        .host_regs_type_row2         (host_regs_type_row2),
-        .host_regs_type_slot1a       (host_regs_type_slot1a),
-        .host_regs_type_slot1b       (host_regs_type_slot1b),
-        .host_regs_type_slot2a       (host_regs_type_slot2a),
-        .host_regs_type_slot2b       (host_regs_type_slot2b),
-        .host_regs_type_w_rem        (host_regs_type_w_rem),
-        .host_regs_type_w_pair       (host_regs_type_w_pair)
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .s_axil_awvalid        (s_axil_awvalid),
+        .s_axil_awready        (s_axil_awready),
+        .s_axil_awaddr         (s_axil_awaddr),
+        .s_axil_wvalid         (s_axil_wvalid),
+        .s_axil_wready         (s_axil_wready),
+        .s_axil_wdata          (s_axil_wdata),
+        .s_axil_wstrb          (s_axil_wstrb),
+        .s_axil_bvalid         (s_axil_bvalid),
+        .s_axil_bready         (s_axil_bready),
+        .s_axil_bresp          (s_axil_bresp),
+        .s_axil_arvalid        (s_axil_arvalid),
+        .s_axil_arready        (s_axil_arready),
+        .s_axil_araddr         (s_axil_araddr),
+        .s_axil_rvalid         (s_axil_rvalid),
+        .s_axil_rready         (s_axil_rready),
+        .s_axil_rdata          (s_axil_rdata),
+        .s_axil_rresp          (s_axil_rresp),
+        .host_idle             (host_idle),
+        .seq_busy              (seq_busy),
+        .host_regs_commit_start(host_regs_commit_start),
+        .host_commit_done      (host_commit_done),
+        .host_commit_error     (host_commit_error),
+        .host_regs_enable      (cfg_enable),
+        .host_abort_valid      (host_abort_valid),
+        .host_abort_tag        (host_abort_tag),
+        .host_regs_lift_l      (host_regs_lift_l),
+        .host_regs_lift_m      (host_regs_lift_m),
+        .host_regs_block_rows  (host_regs_block_rows),
+        .host_regs_block_cols  (host_regs_block_cols),
+        .host_regs_iter_cap    (host_regs_iter_cap),
+        .host_regs_damping     (host_regs_damping),
+        .host_regs_layered     (host_regs_layered),
+        .host_regs_type_count  (host_regs_type_count),
+        .host_regs_row_weight  (host_regs_row_weight),
+        .host_regs_prior       (host_regs_prior),
+        .host_regs_slot_bcol   (host_regs_slot_bcol),
+        .host_regs_slot_x_exp  (host_regs_slot_x_exp),
+        .host_regs_slot_y_exp  (host_regs_slot_y_exp),
+        .host_regs_type_row1   (host_regs_type_row1),
+        .host_regs_type_row2   (host_regs_type_row2),
+        .host_regs_type_slot1a (host_regs_type_slot1a),
+        .host_regs_type_slot1b (host_regs_type_slot1b),
+        .host_regs_type_slot2a (host_regs_type_slot2a),
+        .host_regs_type_slot2b (host_regs_type_slot2b),
+        .host_regs_type_w_rem  (host_regs_type_w_rem),
+        .host_regs_type_w_pair (host_regs_type_w_pair)
     );
 
     // COMMIT
@@ -215,32 +215,32 @@ module ajk_host #(
         .CLUSTER_ENABLE(CLUSTER_ENABLE),
         .CLU_ENGINES   (CLU_ENGINES)
     ) u_commit (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .host_regs_commit_start(host_regs_commit_start),
-        .host_commit_done      (host_commit_done),
-        .host_commit_error     (host_commit_error),
-        .host_regs_lift_l            (host_regs_lift_l),
-        .host_regs_lift_m            (host_regs_lift_m),
-        .host_regs_block_rows        (host_regs_block_rows),
-        .host_regs_block_cols        (host_regs_block_cols),
-        .host_regs_iter_cap          (host_regs_iter_cap),
-        .host_regs_damping           (host_regs_damping),
-        .host_regs_layered           (host_regs_layered),
-        .host_regs_type_count        (host_regs_type_count),
-        .host_regs_row_weight        (host_regs_row_weight),
-        .host_regs_prior             (host_regs_prior),
-        .host_regs_slot_bcol         (host_regs_slot_bcol),
-        .host_regs_slot_x_exp        (host_regs_slot_x_exp),
-        .host_regs_slot_y_exp        (host_regs_slot_y_exp),
-        .host_regs_type_row1         (host_regs_type_row1),
-        .host_regs_type_row2         (host_regs_type_row2),
-        .host_regs_type_slot1a       (host_regs_type_slot1a),
-        .host_regs_type_slot1b       (host_regs_type_slot1b),
-        .host_regs_type_slot2a       (host_regs_type_slot2a),
-        .host_regs_type_slot2b       (host_regs_type_slot2b),
-        .host_regs_type_w_rem        (host_regs_type_w_rem),
-        .host_regs_type_w_pair       (host_regs_type_w_pair),
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .host_regs_commit_start (host_regs_commit_start),
+        .host_commit_done       (host_commit_done),
+        .host_commit_error      (host_commit_error),
+        .host_regs_lift_l       (host_regs_lift_l),
+        .host_regs_lift_m       (host_regs_lift_m),
+        .host_regs_block_rows   (host_regs_block_rows),
+        .host_regs_block_cols   (host_regs_block_cols),
+        .host_regs_iter_cap     (host_regs_iter_cap),
+        .host_regs_damping      (host_regs_damping),
+        .host_regs_layered      (host_regs_layered),
+        .host_regs_type_count   (host_regs_type_count),
+        .host_regs_row_weight   (host_regs_row_weight),
+        .host_regs_prior        (host_regs_prior),
+        .host_regs_slot_bcol    (host_regs_slot_bcol),
+        .host_regs_slot_x_exp   (host_regs_slot_x_exp),
+        .host_regs_slot_y_exp   (host_regs_slot_y_exp),
+        .host_regs_type_row1    (host_regs_type_row1),
+        .host_regs_type_row2    (host_regs_type_row2),
+        .host_regs_type_slot1a  (host_regs_type_slot1a),
+        .host_regs_type_slot1b  (host_regs_type_slot1b),
+        .host_regs_type_slot2a  (host_regs_type_slot2a),
+        .host_regs_type_slot2b  (host_regs_type_slot2b),
+        .host_regs_type_w_rem   (host_regs_type_w_rem),
+        .host_regs_type_w_pair  (host_regs_type_w_pair),
         .cfg_lift_l             (cfg_lift_l),
         .cfg_lift_m             (cfg_lift_m),
         .cfg_fold2              (cfg_fold2),
@@ -283,22 +283,22 @@ module ajk_host #(
 
     // SYNDROME INPUT
     ajk_host_input u_input (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .s_axis_synd_tvalid(s_axis_synd_tvalid),
-        .s_axis_synd_tready(s_axis_synd_tready),
-        .s_axis_synd_tdata (s_axis_synd_tdata),
-        .s_axis_synd_tuser (s_axis_synd_tuser),
-        .s_axis_synd_tlast (s_axis_synd_tlast),
-        .cfg_enable        (cfg_enable),
-        .cfg_rows          (cfg_rows),
-        .host_job_valid    (host_job_valid),
-        .host_job_tag      (host_job_tag),
-        .host_job_error    (host_job_error),
-        .host_job_syndrome (host_job_syndrome),
-        .seq_job_take      (seq_job_take),
-        .host_input_receiving   (host_input_receiving),
-        .host_input_full        (host_input_full)
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .s_axis_synd_tvalid  (s_axis_synd_tvalid),
+        .s_axis_synd_tready  (s_axis_synd_tready),
+        .s_axis_synd_tdata   (s_axis_synd_tdata),
+        .s_axis_synd_tuser   (s_axis_synd_tuser),
+        .s_axis_synd_tlast   (s_axis_synd_tlast),
+        .cfg_enable          (cfg_enable),
+        .cfg_rows            (cfg_rows),
+        .host_job_valid      (host_job_valid),
+        .host_job_tag        (host_job_tag),
+        .host_job_error      (host_job_error),
+        .host_job_syndrome   (host_job_syndrome),
+        .seq_job_take        (seq_job_take),
+        .host_input_receiving(host_input_receiving),
+        .host_input_full     (host_input_full)
     );
 
     // OUTPUT STREAMS

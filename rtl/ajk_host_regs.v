@@ -6,100 +6,100 @@ module ajk_host_regs #(
     parameter integer SOFT_OUTPUT_ENABLE = 1,
     parameter integer CLU_ENGINES        = 3
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // REGISTER BUS
-    input  wire          s_axil_awvalid,
-    output wire          s_axil_awready,
-    input  wire [11:0]   s_axil_awaddr,
-    input  wire          s_axil_wvalid,
-    output wire          s_axil_wready,
-    input  wire [31:0]   s_axil_wdata,
-    input  wire [3:0]    s_axil_wstrb,
-    output wire          s_axil_bvalid,
-    input  wire          s_axil_bready,
-    output wire [1:0]    s_axil_bresp,
-    input  wire          s_axil_arvalid,
-    output wire          s_axil_arready,
-    input  wire [11:0]   s_axil_araddr,
-    output wire          s_axil_rvalid,
-    input  wire          s_axil_rready,
-    output wire [31:0]   s_axil_rdata,
-    output wire [1:0]    s_axil_rresp,
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [11:0] s_axil_awaddr,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    output wire [ 1:0] s_axil_bresp,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    input  wire [11:0] s_axil_araddr,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
 
     // BLOCK STATE
-    input  wire          host_idle,
-    input  wire          seq_busy,
+    input wire host_idle,
+    input wire seq_busy,
 
     // COMMIT
-    output wire          host_regs_commit_start,
-    input  wire          host_commit_done,
-    input  wire [3:0]    host_commit_error,
+    output wire       host_regs_commit_start,
+    input  wire       host_commit_done,
+    input  wire [3:0] host_commit_error,
 
     // CONTROL
-    output wire          host_regs_enable,
-    output wire          host_abort_valid,
-    output wire [7:0]    host_abort_tag,
+    output wire       host_regs_enable,
+    output wire       host_abort_valid,
+    output wire [7:0] host_abort_tag,
 
     // RAW CONFIGURATION
-    output wire [3:0]    host_regs_lift_l,
-    output wire [3:0]    host_regs_lift_m,
-    output wire [2:0]    host_regs_block_rows,
-    output wire [3:0]    host_regs_block_cols,
-    output wire [7:0]    host_regs_iter_cap,
-    output wire [3:0]    host_regs_damping,
-    output wire          host_regs_layered,
-    output wire [4:0]    host_regs_type_count,
-    output wire [15:0]   host_regs_row_weight,
-    output wire [8*10-1:0]  host_regs_prior,
-    output wire [32*3-1:0]  host_regs_slot_bcol,
-    output wire [32*4-1:0]  host_regs_slot_x_exp,
-    output wire [32*4-1:0]  host_regs_slot_y_exp,
-    output wire [16*2-1:0]  host_regs_type_row1,
-    output wire [16*2-1:0]  host_regs_type_row2,
-    output wire [16*3-1:0]  host_regs_type_slot1a,
-    output wire [16*3-1:0]  host_regs_type_slot1b,
-    output wire [16*3-1:0]  host_regs_type_slot2a,
-    output wire [16*3-1:0]  host_regs_type_slot2b,
-    output wire [16*6-1:0]  host_regs_type_w_rem,
-    output wire [16*6-1:0]  host_regs_type_w_pair
+    output wire [     3:0] host_regs_lift_l,
+    output wire [     3:0] host_regs_lift_m,
+    output wire [     2:0] host_regs_block_rows,
+    output wire [     3:0] host_regs_block_cols,
+    output wire [     7:0] host_regs_iter_cap,
+    output wire [     3:0] host_regs_damping,
+    output wire            host_regs_layered,
+    output wire [     4:0] host_regs_type_count,
+    output wire [    15:0] host_regs_row_weight,
+    output wire [8*10-1:0] host_regs_prior,
+    output wire [32*3-1:0] host_regs_slot_bcol,
+    output wire [32*4-1:0] host_regs_slot_x_exp,
+    output wire [32*4-1:0] host_regs_slot_y_exp,
+    output wire [16*2-1:0] host_regs_type_row1,
+    output wire [16*2-1:0] host_regs_type_row2,
+    output wire [16*3-1:0] host_regs_type_slot1a,
+    output wire [16*3-1:0] host_regs_type_slot1b,
+    output wire [16*3-1:0] host_regs_type_slot2a,
+    output wire [16*3-1:0] host_regs_type_slot2b,
+    output wire [16*6-1:0] host_regs_type_w_rem,
+    output wire [16*6-1:0] host_regs_type_w_pair
 );
 
-`include "ajk_defs.vh"
+    `include "ajk_defs.vh"
 
-    localparam integer SLOTS         = AJK_MAX_BLOCK_ROWS * AJK_MAX_SLOTS;
-    localparam integer SLOT_FIELD_W  = AJK_BCOL_W + 2 * AJK_LIFT_W;
-    localparam integer TYPE_FIELD_W  = 2 * AJK_ROW_W + 4 * AJK_SLOT_W;
+    localparam integer SLOTS = AJK_MAX_BLOCK_ROWS * AJK_MAX_SLOTS;
+    localparam integer SLOT_FIELD_W = AJK_BCOL_W + 2 * AJK_LIFT_W;
+    localparam integer TYPE_FIELD_W = 2 * AJK_ROW_W + 4 * AJK_SLOT_W;
     localparam integer WEIGHT_FIELD_W = 2 * AJK_WEIGHT_W;
-    localparam         HAS_CLUSTER   = (CLUSTER_ENABLE != 0);
+    localparam HAS_CLUSTER = (CLUSTER_ENABLE != 0);
     localparam integer ID_ENGINE_COUNT = HAS_CLUSTER ? CLU_ENGINES : 0;
     localparam [AJK_ENGINE_CNT_W-1:0] ID_ENGINES = ID_ENGINE_COUNT[AJK_ENGINE_CNT_W-1:0];
 
-    localparam integer WR_DATA_W       = 19;  // highest field bit of any register, plus one
+    localparam integer WR_DATA_W = 19;  // highest field bit of any register, plus one
 
-    localparam [1:0] RESP_OKAY   = 2'b00;
+    localparam [1:0] RESP_OKAY = 2'b00;
     localparam [1:0] RESP_SLVERR = 2'b10;
 
     // register select
-    localparam [3:0] SEL_NONE     = 4'd0;
-    localparam [3:0] SEL_ID       = 4'd1;
-    localparam [3:0] SEL_CTRL     = 4'd2;
-    localparam [3:0] SEL_STATUS   = 4'd3;
+    localparam [3:0] SEL_NONE = 4'd0;
+    localparam [3:0] SEL_ID = 4'd1;
+    localparam [3:0] SEL_CTRL = 4'd2;
+    localparam [3:0] SEL_STATUS = 4'd3;
     localparam [3:0] SEL_GEOMETRY = 4'd4;
-    localparam [3:0] SEL_DECODE   = 4'd5;
-    localparam [3:0] SEL_TYPES    = 4'd6;
-    localparam [3:0] SEL_ROW      = 4'd7;
-    localparam [3:0] SEL_PRIOR    = 4'd8;
-    localparam [3:0] SEL_SLOT     = 4'd9;
-    localparam [3:0] SEL_TYPE     = 4'd10;
-    localparam [3:0] SEL_WEIGHT   = 4'd11;
+    localparam [3:0] SEL_DECODE = 4'd5;
+    localparam [3:0] SEL_TYPES = 4'd6;
+    localparam [3:0] SEL_ROW = 4'd7;
+    localparam [3:0] SEL_PRIOR = 4'd8;
+    localparam [3:0] SEL_SLOT = 4'd9;
+    localparam [3:0] SEL_TYPE = 4'd10;
+    localparam [3:0] SEL_WEIGHT = 4'd11;
 
     // write states
-    localparam [1:0] WR_IDLE   = 2'd0;
-    localparam [1:0] WR_EXEC   = 2'd1;
+    localparam [1:0] WR_IDLE = 2'd0;
+    localparam [1:0] WR_EXEC = 2'd1;
     localparam [1:0] WR_COMMIT = 2'd2;
-    localparam [1:0] WR_RESP   = 2'd3;
+    localparam [1:0] WR_RESP = 2'd3;
 
     // read states
     localparam [1:0] RD_IDLE = 2'd0;
@@ -128,36 +128,36 @@ module ajk_host_regs #(
     endfunction
 
     // CONFIGURATION STORAGE
-    reg                      host_regs_enable_q;
-    reg  [7:0]               host_regs_abort_tag_q;
-    reg                      host_regs_abort_valid_q;
-    reg  [3:0]               host_regs_error_q;
-    reg  [3:0]               host_regs_lift_l_q;
-    reg  [3:0]               host_regs_lift_m_q;
-    reg  [2:0]               host_regs_block_rows_q;
-    reg  [3:0]               host_regs_block_cols_q;
-    reg  [7:0]               host_regs_iter_cap_q;
-    reg  [3:0]               host_regs_damping_q;
-    reg                      host_regs_layered_q;
-    reg  [4:0]               host_regs_type_count_q;
-    reg  [3:0]               host_regs_row_weight_q [0:AJK_MAX_BLOCK_ROWS-1];
-    reg  [9:0]               host_regs_prior_q      [0:AJK_MAX_BLOCK_COLS-1];
-    reg  [SLOT_FIELD_W-1:0]  host_regs_slot_q       [0:SLOTS-1];          // y, x, block column
-    reg  [TYPE_FIELD_W-1:0]  host_regs_type_q       [0:AJK_MAX_TYPES-1];  // 2b, 2a, 1b, 1a, row 2, row 1
-    reg  [WEIGHT_FIELD_W-1:0] host_regs_weight_q    [0:AJK_MAX_TYPES-1];  // pair, remaining
+    reg host_regs_enable_q;
+    reg [7:0] host_regs_abort_tag_q;
+    reg host_regs_abort_valid_q;
+    reg [3:0] host_regs_error_q;
+    reg [3:0] host_regs_lift_l_q;
+    reg [3:0] host_regs_lift_m_q;
+    reg [2:0] host_regs_block_rows_q;
+    reg [3:0] host_regs_block_cols_q;
+    reg [7:0] host_regs_iter_cap_q;
+    reg [3:0] host_regs_damping_q;
+    reg host_regs_layered_q;
+    reg [4:0] host_regs_type_count_q;
+    reg [3:0] host_regs_row_weight_q[0:AJK_MAX_BLOCK_ROWS-1];
+    reg [9:0] host_regs_prior_q[0:AJK_MAX_BLOCK_COLS-1];
+    reg [SLOT_FIELD_W-1:0] host_regs_slot_q[0:SLOTS-1];  // y, x, block column
+    reg [TYPE_FIELD_W-1:0] host_regs_type_q[0:AJK_MAX_TYPES-1];  // 2b, 2a, 1b, 1a, row 2, row 1
+    reg [WEIGHT_FIELD_W-1:0] host_regs_weight_q[0:AJK_MAX_TYPES-1];  // pair, remaining
 
     // WRITE CHANNEL
-    reg  [1:0]  host_regs_wr_state_q;
-    reg         host_regs_wr_ready_q;
-    reg  [4:0]  host_regs_wr_word_q;   // register index, address bits 6:2
-    reg  [WR_DATA_W-1:0] host_regs_wr_data_q;
-    reg  [3:0]  host_regs_wr_select_q;
-    reg  [3:0]  host_regs_wr_strb_q;
-    reg         host_regs_wr_bvalid_q;
-    reg  [1:0]  host_regs_wr_bresp_q;
-    reg         host_regs_commit_start_q;
+    reg [1:0] host_regs_wr_state_q;
+    reg host_regs_wr_ready_q;
+    reg [4:0] host_regs_wr_word_q;  // register index, address bits 6:2
+    reg [WR_DATA_W-1:0] host_regs_wr_data_q;
+    reg [3:0] host_regs_wr_select_q;
+    reg [3:0] host_regs_wr_strb_q;
+    reg host_regs_wr_bvalid_q;
+    reg [1:0] host_regs_wr_bresp_q;
+    reg host_regs_commit_start_q;
 
-    wire host_regs_wr_accept       = host_regs_wr_ready_q;
+    wire host_regs_wr_accept = host_regs_wr_ready_q;
     wire host_regs_committing = (host_regs_wr_state_q == WR_COMMIT);
 
     always @(posedge clk or negedge rst_n) begin
@@ -186,7 +186,7 @@ module ajk_host_regs #(
     end
 
     // write rules
-    wire       host_regs_wr_strb_full    = (host_regs_wr_strb_q == 4'hF);
+    wire host_regs_wr_strb_full = (host_regs_wr_strb_q == 4'hF);
     wire       host_regs_wr_sel_cluster  = (host_regs_wr_select_q == SEL_TYPES) || (host_regs_wr_select_q == SEL_TYPE) ||
                                  (host_regs_wr_select_q == SEL_WEIGHT);
     wire       host_regs_wr_sel_cfg      = (host_regs_wr_select_q == SEL_GEOMETRY) || (host_regs_wr_select_q == SEL_DECODE) ||
@@ -194,20 +194,20 @@ module ajk_host_regs #(
                                  (host_regs_wr_select_q == SEL_SLOT) || (HAS_CLUSTER && host_regs_wr_sel_cluster);
     wire       host_regs_wr_sel_readonly = (host_regs_wr_select_q == SEL_NONE) || (host_regs_wr_select_q == SEL_ID) ||
                                  (host_regs_wr_select_q == SEL_STATUS);
-    wire       host_regs_wr_cfg_open     = !host_regs_enable_q && host_idle;
+    wire host_regs_wr_cfg_open = !host_regs_enable_q && host_idle;
     wire       host_regs_wr_enable_rise  = (host_regs_wr_select_q == SEL_CTRL) && host_regs_wr_data_q[AJK_CTRL_ENABLE] && !host_regs_enable_q;
     wire       host_regs_wr_reject       = !host_regs_wr_strb_full || host_regs_wr_sel_readonly ||
                                  (host_regs_wr_sel_cfg && !host_regs_wr_cfg_open) ||
                                  (host_regs_wr_enable_rise && !host_idle);
-    wire       host_regs_wr_exec         = (host_regs_wr_state_q == WR_EXEC);
-    wire       host_regs_wr_cfg_write    = host_regs_wr_exec && !host_regs_wr_reject && host_regs_wr_sel_cfg;
+    wire host_regs_wr_exec = (host_regs_wr_state_q == WR_EXEC);
+    wire host_regs_wr_cfg_write = host_regs_wr_exec && !host_regs_wr_reject && host_regs_wr_sel_cfg;
     wire       host_regs_wr_ctrl_write   = host_regs_wr_exec && !host_regs_wr_reject && (host_regs_wr_select_q == SEL_CTRL);
-    wire       host_regs_wr_commit       = host_regs_wr_ctrl_write && host_regs_wr_enable_rise;
+    wire host_regs_wr_commit = host_regs_wr_ctrl_write && host_regs_wr_enable_rise;
 
-    wire [1:0] host_regs_wr_row   = host_regs_wr_word_q[1:0];
-    wire [2:0] host_regs_wr_col   = host_regs_wr_word_q[2:0];
-    wire [4:0] host_regs_wr_slot  = host_regs_wr_word_q;
-    wire [3:0] host_regs_wr_type  = host_regs_wr_word_q[4:1];
+    wire [1:0] host_regs_wr_row = host_regs_wr_word_q[1:0];
+    wire [2:0] host_regs_wr_col = host_regs_wr_word_q[2:0];
+    wire [4:0] host_regs_wr_slot = host_regs_wr_word_q;
+    wire [3:0] host_regs_wr_type = host_regs_wr_word_q[4:1];
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -232,9 +232,9 @@ module ajk_host_regs #(
                 end
                 WR_COMMIT: begin
                     if (host_commit_done) begin
-                        host_regs_wr_state_q  <= WR_RESP;
+                        host_regs_wr_state_q <= WR_RESP;
                         host_regs_wr_bvalid_q <= 1'b1;
-                        host_regs_wr_bresp_q  <= (host_commit_error == AJK_ERR_NONE) ? RESP_OKAY : RESP_SLVERR;
+                        host_regs_wr_bresp_q <= (host_commit_error == AJK_ERR_NONE) ? RESP_OKAY : RESP_SLVERR;
                     end
                 end
                 default: begin
@@ -348,33 +348,33 @@ module ajk_host_regs #(
     end
 
     // READ CHANNEL
-    reg  [1:0]  host_regs_rd_state_q;
-    reg         host_regs_rd_ready_q;
-    reg  [4:0]  host_regs_rd_word_q;
-    reg         host_regs_rd_rvalid_q;
-    reg  [31:0] host_regs_rd_rdata_q;
-    reg  [1:0]  host_regs_rd_rresp_q;
-    reg  [31:0] host_regs_rd_data;
+    reg  [               1:0] host_regs_rd_state_q;
+    reg                       host_regs_rd_ready_q;
+    reg  [               4:0] host_regs_rd_word_q;
+    reg                       host_regs_rd_rvalid_q;
+    reg  [              31:0] host_regs_rd_rdata_q;
+    reg  [               1:0] host_regs_rd_rresp_q;
+    reg  [              31:0] host_regs_rd_data;
 
-    reg  [3:0]  host_regs_rd_select_q;
-    wire [1:0] host_regs_rd_row    = host_regs_rd_word_q[1:0];
-    wire [2:0] host_regs_rd_col    = host_regs_rd_word_q[2:0];
-    wire [4:0] host_regs_rd_slot   = host_regs_rd_word_q;
-    wire [3:0] host_regs_rd_type   = host_regs_rd_word_q[4:1];
+    reg  [               3:0] host_regs_rd_select_q;
+    wire [               1:0] host_regs_rd_row = host_regs_rd_word_q[1:0];
+    wire [               2:0] host_regs_rd_col = host_regs_rd_word_q[2:0];
+    wire [               4:0] host_regs_rd_slot = host_regs_rd_word_q;
+    wire [               3:0] host_regs_rd_type = host_regs_rd_word_q[4:1];
 
-    wire [SLOT_FIELD_W-1:0]   host_regs_rd_slot_field   = host_regs_slot_q[host_regs_rd_slot];
-    wire [TYPE_FIELD_W-1:0]   host_regs_rd_type_field   = host_regs_type_q[host_regs_rd_type];
+    wire [  SLOT_FIELD_W-1:0] host_regs_rd_slot_field = host_regs_slot_q[host_regs_rd_slot];
+    wire [  TYPE_FIELD_W-1:0] host_regs_rd_type_field = host_regs_type_q[host_regs_rd_type];
     wire [WEIGHT_FIELD_W-1:0] host_regs_rd_weight_field = host_regs_weight_q[host_regs_rd_type];
 
     always @(*) begin
         host_regs_rd_data = 32'd0;
         case (host_regs_rd_select_q)
             SEL_ID: begin
-                host_regs_rd_data[AJK_ID_LANES_LSB+:8]                    = LANES[7:0];
-                host_regs_rd_data[AJK_ID_CLUSTER]                         = HAS_CLUSTER;
-                host_regs_rd_data[AJK_ID_SOFT]                            = (SOFT_OUTPUT_ENABLE != 0);
-                host_regs_rd_data[AJK_ID_ENGINES_LSB+:AJK_ENGINE_CNT_W]   = ID_ENGINES;
-                host_regs_rd_data[AJK_ID_MAGIC_LSB+:16]                   = AJK_ID_MAGIC;
+                host_regs_rd_data[AJK_ID_LANES_LSB+:8]                  = LANES[7:0];
+                host_regs_rd_data[AJK_ID_CLUSTER]                       = HAS_CLUSTER;
+                host_regs_rd_data[AJK_ID_SOFT]                          = (SOFT_OUTPUT_ENABLE != 0);
+                host_regs_rd_data[AJK_ID_ENGINES_LSB+:AJK_ENGINE_CNT_W] = ID_ENGINES;
+                host_regs_rd_data[AJK_ID_MAGIC_LSB+:16]                 = AJK_ID_MAGIC;
             end
             SEL_CTRL: begin
                 host_regs_rd_data[AJK_CTRL_ENABLE]      = host_regs_enable_q;
@@ -470,19 +470,19 @@ module ajk_host_regs #(
     end
 
     // OUTPUTS
-    assign s_axil_awready    = host_regs_wr_ready_q;
-    assign s_axil_wready     = host_regs_wr_ready_q;
-    assign s_axil_bvalid     = host_regs_wr_bvalid_q;
-    assign s_axil_bresp      = host_regs_wr_bresp_q;
-    assign s_axil_arready    = host_regs_rd_ready_q;
-    assign s_axil_rvalid     = host_regs_rd_rvalid_q;
-    assign s_axil_rdata      = host_regs_rd_rdata_q;
-    assign s_axil_rresp      = host_regs_rd_rresp_q;
+    assign s_axil_awready         = host_regs_wr_ready_q;
+    assign s_axil_wready          = host_regs_wr_ready_q;
+    assign s_axil_bvalid          = host_regs_wr_bvalid_q;
+    assign s_axil_bresp           = host_regs_wr_bresp_q;
+    assign s_axil_arready         = host_regs_rd_ready_q;
+    assign s_axil_rvalid          = host_regs_rd_rvalid_q;
+    assign s_axil_rdata           = host_regs_rd_rdata_q;
+    assign s_axil_rresp           = host_regs_rd_rresp_q;
 
     assign host_regs_commit_start = host_regs_commit_start_q;
     assign host_regs_enable       = host_regs_enable_q;
-    assign host_abort_valid  = host_regs_abort_valid_q;
-    assign host_abort_tag    = host_regs_abort_tag_q;
+    assign host_abort_valid       = host_regs_abort_valid_q;
+    assign host_abort_tag         = host_regs_abort_tag_q;
 
     assign host_regs_lift_l       = host_regs_lift_l_q;
     assign host_regs_lift_m       = host_regs_lift_m_q;

@@ -6,128 +6,128 @@ module ajk_seq #(
     parameter integer SOFT_OUTPUT_ENABLE = 1,
     parameter integer CLU_ENGINES        = 3
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // CONFIGURATION
-    input  wire [3:0]               cfg_lift_m,
-    input  wire                     cfg_fold2,
-    input  wire [6:0]               cfg_lane_count,
-    input  wire [7:0]               cfg_rows,
-    input  wire [7:0]               cfg_iter_cap,
-    input  wire                     cfg_layered,
-    input  wire [4*4-1:0]           cfg_row_weight,
-    input  wire [3:0]               cfg_row_plain,
-    input  wire [32*3-1:0]          cfg_slot_bcol,
-    input  wire [31:0]              cfg_slot_word_off,
-    input  wire [32*7-1:0]          cfg_slot_group_rot,
-    input  wire [32*4-1:0]          cfg_slot_lane_rot,
-    input  wire [4:0]               cfg_cpass_count,
-    input  wire [16*2-1:0]          cfg_cpass_row1,
-    input  wire [16*2-1:0]          cfg_cpass_row2,
-    input  wire [16*CLU_ENGINES-1:0]   cfg_cpass_engine_en,
-    input  wire [16*CLU_ENGINES*8-1:0] cfg_cpass_entry,
+    input wire [                 3:0] cfg_lift_m,
+    input wire                        cfg_fold2,
+    input wire [                 6:0] cfg_lane_count,
+    input wire [                 7:0] cfg_rows,
+    input wire [                 7:0] cfg_iter_cap,
+    input wire                        cfg_layered,
+    input wire [             4*4-1:0] cfg_row_weight,
+    input wire [                 3:0] cfg_row_plain,
+    input wire [            32*3-1:0] cfg_slot_bcol,
+    input wire [                31:0] cfg_slot_word_off,
+    input wire [            32*7-1:0] cfg_slot_group_rot,
+    input wire [            32*4-1:0] cfg_slot_lane_rot,
+    input wire [                 4:0] cfg_cpass_count,
+    input wire [            16*2-1:0] cfg_cpass_row1,
+    input wire [            16*2-1:0] cfg_cpass_row2,
+    input wire [  16*CLU_ENGINES-1:0] cfg_cpass_engine_en,
+    input wire [16*CLU_ENGINES*8-1:0] cfg_cpass_entry,
 
     // HOST
-    input  wire                     host_job_valid,
-    input  wire [7:0]               host_job_tag,
-    input  wire [1:0]               host_job_error,
-    input  wire [143:0]             host_job_syndrome,
-    output wire                     seq_job_take,
-    output wire                     seq_busy,
-    input  wire                     host_abort_valid,
-    input  wire [7:0]               host_abort_tag,
+    input  wire         host_job_valid,
+    input  wire [  7:0] host_job_tag,
+    input  wire [  1:0] host_job_error,
+    input  wire [143:0] host_job_syndrome,
+    output wire         seq_job_take,
+    output wire         seq_busy,
+    input  wire         host_abort_valid,
+    input  wire [  7:0] host_abort_tag,
 
     // READ BEATS
     output wire                     seq_rd_valid,
-    output wire [2:0]               seq_rd_post_word,
+    output wire [              2:0] seq_rd_post_word,
     output wire [CLU_ENGINES*8-1:0] seq_rd_entry,
-    output wire [CLU_ENGINES-1:0]   seq_rd_engine_en,
-    output wire [6:0]               seq_rd_group_rot,
-    output wire [3:0]               seq_rd_lane_rot,
+    output wire [  CLU_ENGINES-1:0] seq_rd_engine_en,
+    output wire [              6:0] seq_rd_group_rot,
+    output wire [              3:0] seq_rd_lane_rot,
     output wire                     seq_rd_first_iter,
-    output wire [35:0]              seq_rd_tag,
-    output wire [LANES-1:0]         seq_rd_syndrome,
+    output wire [             35:0] seq_rd_tag,
+    output wire [        LANES-1:0] seq_rd_syndrome,
     output reg                      seq_bank,
 
     // VARIABLE UNIT
-    output wire                     seq_job_start,
-    output wire                     seq_flood_swap,
-    output wire                     seq_layer_end,
-    output wire                     seq_snapshot,
-    input  wire                     vnu_acc_last,
-    input  wire [8*LANES-1:0]       vnu_snap,
+    output wire               seq_job_start,
+    output wire               seq_flood_swap,
+    output wire               seq_layer_end,
+    output wire               seq_snapshot,
+    input  wire               vnu_acc_last,
+    input  wire [8*LANES-1:0] vnu_snap,
 
     // OUTPUT UNIT
-    output reg  [4*LANES-1:0]       seq_syndrome,
-    output wire                     seq_chk_start,
-    input  wire                     out_chk_done,
-    input  wire [8:0]               out_chk_resid,
-    output wire                     seq_done_valid,
-    output reg  [7:0]               seq_done_tag,
-    output reg  [7:0]               seq_done_iter,
-    output reg                      seq_done_aborted,
-    output reg  [1:0]               seq_done_error,
-    output wire [8*LANES*4-1:0]     seq_osc_count,
-    input  wire                     out_done_ready,
-    input  wire                     out_idle,
+    output reg  [  4*LANES-1:0] seq_syndrome,
+    output wire                 seq_chk_start,
+    input  wire                 out_chk_done,
+    input  wire [          8:0] out_chk_resid,
+    output wire                 seq_done_valid,
+    output reg  [          7:0] seq_done_tag,
+    output reg  [          7:0] seq_done_iter,
+    output reg                  seq_done_aborted,
+    output reg  [          1:0] seq_done_error,
+    output wire [8*LANES*4-1:0] seq_osc_count,
+    input  wire                 out_done_ready,
+    input  wire                 out_idle,
 
     // DRAIN
-    input  wire                     msg_idle,
-    input  wire                     cnu_idle,
-    input  wire                     clu_idle,
-    input  wire                     vnu_idle
+    input wire msg_idle,
+    input wire cnu_idle,
+    input wire clu_idle,
+    input wire vnu_idle
 );
 
-`include "ajk_defs.vh"
+    `include "ajk_defs.vh"
 
     localparam integer ITER_W = AJK_ITER_W;
 
     // JOB STATES
-    localparam [3:0] ST_IDLE      = 4'd0;
-    localparam [3:0] ST_START     = 4'd1;   // load priors and snapshot them
+    localparam [3:0] ST_IDLE = 4'd0;
+    localparam [3:0] ST_START = 4'd1;  // load priors and snapshot them
     localparam [3:0] ST_PRIOR_CHK = 4'd2;
-    localparam [3:0] ST_RUN       = 4'd3;   // beats of an iteration or a layer in flight
-    localparam [3:0] ST_HOLD      = 4'd4;   // flooding, iteration drained, previous check busy
-    localparam [3:0] ST_CHK       = 4'd5;
-    localparam [3:0] ST_WAIT_CHK  = 4'd6;   // no iteration running, check busy
-    localparam [3:0] ST_END       = 4'd7;   // estimate fixed, drain and hand over
+    localparam [3:0] ST_RUN = 4'd3;  // beats of an iteration or a layer in flight
+    localparam [3:0] ST_HOLD = 4'd4;  // flooding, iteration drained, previous check busy
+    localparam [3:0] ST_CHK = 4'd5;
+    localparam [3:0] ST_WAIT_CHK = 4'd6;  // no iteration running, check busy
+    localparam [3:0] ST_END = 4'd7;  // estimate fixed, drain and hand over
 
-    reg  [3:0]          seq_state;
-    reg                 seq_job_bad;            // packet error, not decoded
-    reg  [ITER_W-1:0]   seq_iter_run;           // iteration issued last
-    reg  [ITER_W-1:0]   seq_iter_end;           // iteration drained last
-    reg                 seq_chk_busy;
-    reg  [ITER_W-1:0]   seq_chk_iter;           // iteration of the estimate under check
-    reg                 seq_chk_final;          // that iteration is the cap
-    reg                 seq_abort_pending;
+    reg [3:0] seq_state;
+    reg seq_job_bad;  // packet error, not decoded
+    reg [ITER_W-1:0] seq_iter_run;  // iteration issued last
+    reg [ITER_W-1:0] seq_iter_end;  // iteration drained last
+    reg seq_chk_busy;
+    reg [ITER_W-1:0] seq_chk_iter;  // iteration of the estimate under check
+    reg seq_chk_final;  // that iteration is the cap
+    reg seq_abort_pending;
 
     // BEAT GENERATOR CONTROL
-    wire                beat_busy;
-    wire                beat_iter_done;
-    wire                beat_load;
-    reg                 beat_go;
-    wire                beat_stop;
+    wire beat_busy;
+    wire beat_iter_done;
+    wire beat_load;
+    reg beat_go;
+    wire beat_stop;
 
     // EVENTS
-    wire flooding     = !cfg_layered;
-    wire all_idle     = !beat_busy && msg_idle && cnu_idle && clu_idle && vnu_idle;
-    wire chk_pass     = (out_chk_resid == {AJK_RESID_W{1'b0}});
-    wire chk_done     = out_chk_done && seq_chk_busy;
-    wire chk_end      = chk_done && (chk_pass || seq_chk_final || seq_abort_pending);
+    wire flooding = !cfg_layered;
+    wire all_idle = !beat_busy && msg_idle && cnu_idle && clu_idle && vnu_idle;
+    wire chk_pass = (out_chk_resid == {AJK_RESID_W{1'b0}});
+    wire chk_done = out_chk_done && seq_chk_busy;
+    wire chk_end = chk_done && (chk_pass || seq_chk_final || seq_abort_pending);
     wire chk_continue = chk_done && !chk_end;
-    wire acc_last     = vnu_acc_last && (seq_state == ST_RUN) && !chk_end;
-    wire iter_more    = (seq_iter_run < cfg_iter_cap);
-    wire cap_zero     = (cfg_iter_cap == {ITER_W{1'b0}});
+    wire acc_last = vnu_acc_last && (seq_state == ST_RUN) && !chk_end;
+    wire iter_more = (seq_iter_run < cfg_iter_cap);
+    wire cap_zero = (cfg_iter_cap == {ITER_W{1'b0}});
 
     // An iteration ends at the drain of its last group. In flooding it may have
     // to wait for the check of the previous estimate, because out holds one
     // estimate under check at a time.
-    wire layer_next   = acc_last && !flooding && !beat_iter_done;
+    wire layer_next = acc_last && !flooding && !beat_iter_done;
     wire iter_drained = acc_last && (flooding || beat_iter_done);
     wire swap_now     = flooding && ((iter_drained && (!seq_chk_busy || chk_continue)) ||
                                      ((seq_state == ST_HOLD) && chk_continue));
-    wire snap_now     = flooding ? swap_now : iter_drained;
+    wire snap_now = flooding ? swap_now : iter_drained;
 
     // The next job waits for the packing of the previous one, which still reads the
     // posteriors and the last checked estimate.
@@ -247,7 +247,7 @@ module ajk_seq #(
             seq_chk_iter  <= seq_iter_end;
             seq_chk_final <= (seq_iter_end == cfg_iter_cap);
         end else if (out_chk_done) begin
-            seq_chk_busy  <= 1'b0;
+            seq_chk_busy <= 1'b0;
         end
     end
 
@@ -313,38 +313,38 @@ module ajk_seq #(
         .CLUSTER_ENABLE(CLUSTER_ENABLE),
         .CLU_ENGINES   (CLU_ENGINES)
     ) u_beat (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .cfg_fold2         (cfg_fold2),
-        .cfg_lane_count    (cfg_lane_count),
-        .cfg_lift_m        (cfg_lift_m),
-        .cfg_layered       (cfg_layered),
-        .cfg_row_weight    (cfg_row_weight),
-        .cfg_row_plain     (cfg_row_plain),
-        .cfg_slot_bcol     (cfg_slot_bcol),
-        .cfg_slot_word_off (cfg_slot_word_off),
-        .cfg_slot_group_rot(cfg_slot_group_rot),
-        .cfg_slot_lane_rot (cfg_slot_lane_rot),
-        .cfg_cpass_count   (cfg_cpass_count),
-        .cfg_cpass_row1    (cfg_cpass_row1),
-        .cfg_cpass_row2    (cfg_cpass_row2),
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .cfg_fold2          (cfg_fold2),
+        .cfg_lane_count     (cfg_lane_count),
+        .cfg_lift_m         (cfg_lift_m),
+        .cfg_layered        (cfg_layered),
+        .cfg_row_weight     (cfg_row_weight),
+        .cfg_row_plain      (cfg_row_plain),
+        .cfg_slot_bcol      (cfg_slot_bcol),
+        .cfg_slot_word_off  (cfg_slot_word_off),
+        .cfg_slot_group_rot (cfg_slot_group_rot),
+        .cfg_slot_lane_rot  (cfg_slot_lane_rot),
+        .cfg_cpass_count    (cfg_cpass_count),
+        .cfg_cpass_row1     (cfg_cpass_row1),
+        .cfg_cpass_row2     (cfg_cpass_row2),
         .cfg_cpass_engine_en(cfg_cpass_engine_en),
-        .cfg_cpass_entry   (cfg_cpass_entry),
-        .beat_load         (beat_load),
-        .beat_go           (beat_go),
-        .beat_stop         (beat_stop),
-        .beat_busy         (beat_busy),
-        .beat_iter_done    (beat_iter_done),
-        .seq_syndrome      (seq_syndrome),
-        .seq_rd_valid      (seq_rd_valid),
-        .seq_rd_post_word  (seq_rd_post_word),
-        .seq_rd_entry      (seq_rd_entry),
-        .seq_rd_engine_en  (seq_rd_engine_en),
-        .seq_rd_group_rot  (seq_rd_group_rot),
-        .seq_rd_lane_rot   (seq_rd_lane_rot),
-        .seq_rd_first_iter (seq_rd_first_iter),
-        .seq_rd_tag        (seq_rd_tag),
-        .seq_rd_syndrome   (seq_rd_syndrome)
+        .cfg_cpass_entry    (cfg_cpass_entry),
+        .beat_load          (beat_load),
+        .beat_go            (beat_go),
+        .beat_stop          (beat_stop),
+        .beat_busy          (beat_busy),
+        .beat_iter_done     (beat_iter_done),
+        .seq_syndrome       (seq_syndrome),
+        .seq_rd_valid       (seq_rd_valid),
+        .seq_rd_post_word   (seq_rd_post_word),
+        .seq_rd_entry       (seq_rd_entry),
+        .seq_rd_engine_en   (seq_rd_engine_en),
+        .seq_rd_group_rot   (seq_rd_group_rot),
+        .seq_rd_lane_rot    (seq_rd_lane_rot),
+        .seq_rd_first_iter  (seq_rd_first_iter),
+        .seq_rd_tag         (seq_rd_tag),
+        .seq_rd_syndrome    (seq_rd_syndrome)
     );
 
     // OSCILLATION COUNTS
