@@ -221,8 +221,8 @@ Flooding. Every pass of iteration t reads the posteriors Λ(t−1), and
 Every type of a flooding pass reads the same posteriors, so the grouping of
 types changes only the cycle count, never a value.
 
-Layered. Every pass is a layer, so every type is a layer of its own. A layer reads the
-posteriors as they were when it began, and when it ends
+Layered. Every pass is a layer, so every type is a layer of its own. A
+layer reads the posteriors as they were when it began, and when it ends
 Λ += Σ (c(μ) − c(μold)) over the layer's edges. Λ(t) is the posterior after
 the last layer of iteration t.
 

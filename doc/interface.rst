@@ -204,8 +204,9 @@ code  name              rule that failed
 8     ``STORAGE``       posterior words ≤ 8, check words ≤ 4, engine 0 entries
                         (plain rows + cluster passes + types past 16)·8·S ≤ 256,
                         engine e ≥ 1 entries (its cluster passes)·8·S ≤
-                        ⌊16/(e + 1)⌋·16. With ``CLU_ENGINES`` = 1 this is the
-                        former (plain rows + ``TYPES``)·8·S ≤ 256
+                        ⌊16/(e + 1)⌋·16. With ``CLU_ENGINES`` = 1 it is the
+                        rule the block always had, (plain rows + ``TYPES``)·8·S
+                        ≤ 256
 9     ``TYPE_COUNT``    ``TYPES`` ≤ 16
 10    ``TYPE_SLOTS``    every type names two shared columns of two distinct checks
 11    ``TYPE_SHARE``    the two checks of a type share no other column
