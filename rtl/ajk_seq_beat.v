@@ -53,6 +53,7 @@ module ajk_seq_beat #(
     localparam integer CPASS_W = AJK_CPASS_W;
     localparam integer E = CLU_ENGINES;
     localparam HAS_CLUSTER = (CLUSTER_ENABLE != 0);
+    localparam [E-1:0] ENGINE0_ONLY = 1;
     localparam integer ENTRY_W = AJK_ENTRY_W;
     localparam integer PASS_W = 5;  // four plain rows and sixteen cluster passes
     localparam integer GAP_W = 4;
@@ -340,7 +341,7 @@ module ajk_seq_beat #(
     // ENGINES AND ENTRIES
     // A plain beat reads engine 0 at the plain numbering. A cluster beat reads
     // every engine of its pass, each at its own entry base from the pass table.
-    assign engine_en = (kind_plain || !HAS_CLUSTER) ? {{(E - 1) {1'b0}}, 1'b1} :
+    assign engine_en = (kind_plain || !HAS_CLUSTER) ? ENGINE0_ONLY :
                                                       cfg_cpass_engine_en[beat_cpass_cur*E+:E];
 
     genvar engine;

@@ -44,6 +44,7 @@ module ajk_seq_formal #(
   localparam [3:0] ROW_PLAIN = (CONFIG == 0) ? 4'b0011 : (CONFIG == 1) ? 4'b0010 : 4'b0001;
   // The cluster pass holds two types of row 0 (one when E is 1) and follows plain row 1.
   localparam integer E = CLU_ENGINES;
+  localparam [E-1:0] ENGINE0_ONLY = 1;
   localparam [4:0] CPASS_COUNT = (CONFIG == 1) ? 5'd1 : 5'd0;
   localparam [16*E-1:0] CPASS_ENGINE_EN = (CONFIG == 1) ? {{(16 * E - 2) {1'b0}}, (E > 1), 1'b1} :
                                                           {16 * E{1'b0}};
@@ -227,7 +228,7 @@ module ajk_seq_formal #(
 
   always @(*) begin
     if (rst_n && seq_rd_valid && rd_plain) begin
-      seq_plain_engine0 : assert (seq_rd_engine_en == {{(E - 1) {1'b0}}, 1'b1});
+      seq_plain_engine0 : assert (seq_rd_engine_en == ENGINE0_ONLY);
       seq_plain_cpass_zero : assert (seq_rd_tag[AJK_TAG_CPASS_LSB+:AJK_CPASS_W] == 4'd0);
     end
     if (rst_n && seq_rd_valid && !rd_plain) begin
