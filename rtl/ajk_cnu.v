@@ -67,10 +67,10 @@ module ajk_cnu #(
                                msg_beat_tag[AJK_TAG_GROT_LSB+:AJK_GROT_W],
                                msg_beat_tag[AJK_TAG_LROT_LSB+:AJK_ROT_W]};
 
-    // Side, check word and type only matter to the cluster unit.
+    // Side, check word and cluster pass only matter to the cluster unit.
     assign cnu_unused_tag   = ^{msg_beat_tag[AJK_TAG_SIDE],
                                 msg_beat_tag[AJK_TAG_WORD],
-                                msg_beat_tag[AJK_TAG_TYPE_LSB+:AJK_TYPE_W]};
+                                msg_beat_tag[AJK_TAG_CPASS_LSB+:AJK_CPASS_W]};
 
     // EXTRINSIC INPUT STAGE
     // The subtraction works straight from the ports. It relies on the message
