@@ -245,6 +245,10 @@ feature.
    * - four-type code, two passes with three engines and one with four
      - **to be filled in at integration**
      - none
+   * - ``STORAGE`` counted per engine, so a configuration can commit with
+       more engines and fail with fewer
+     - **to be filled in at integration**
+     - none
    * - ``ID.CLU_ENGINES``
      - **to be filled in at integration**
      - none
