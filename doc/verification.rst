@@ -306,7 +306,8 @@ was hit each fail the target.
 ===============  ==============================================================
 build            tests
 ===============  ==============================================================
-``default``      every row of the test list that names the build
+``default``      every row of the test list that names the build, except
+                 ``accuracy_reduced``
 ``no_cluster``   ``reg_access``, ``commit_rules``, ``decode_random_codes``
                  (third seed), ``layered_plain_9x9``, ``abort_in_check``,
                  ``packet_errors``, ``stress``
@@ -316,9 +317,11 @@ build            tests
                  seed)
 ===============  ==============================================================
 
-The two smaller builds run the tests that reach what differs in them: the
-register image without cluster types and plain rows only, and the output
-buffers without a soft stream. The three Verilator builds run side by side,
+The reduced accuracy run is left out because it is the longest run and
+reached no line, branch or bin that the other runs missed. The two smaller
+builds run the tests that reach what differs in them: the register image
+without cluster types and plain rows only, and the output buffers without a
+soft stream. The three Verilator builds run side by side,
 because the compile of one keeps only about two cores busy.
 
 Accuracy run
