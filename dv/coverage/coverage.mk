@@ -52,9 +52,12 @@ cov_test  = $(basename $(notdir $(1)))
 cov_seed  = $(COV_SEED_$(notdir $(1)))
 
 # Slow (construction) code is compiled without optimization: it is most of the C++ and runs once.
+# The three builds run side by side, each with a third of the jobs, because the compile of one
+# keeps only about two cores busy and three at full width would not fit in memory.
+COV_BUILD_JOBS := $(shell echo $$(( ($(JOBS) + 2) / 3 )))
 COV_VERILATOR := verilator --binary --timing --assert --coverage-line --coverage-user \
   -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/model -Idv/formal \
-  --top-module tb --output-split 30000 -j $(JOBS) --build-jobs $(JOBS) \
+  --top-module tb --output-split 30000 -j $(COV_BUILD_JOBS) --build-jobs $(COV_BUILD_JOBS) \
   -CFLAGS -I$(abspath dv/model) -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1"
 
 .PHONY: coverage coverage-build
@@ -70,9 +73,10 @@ coverage: coverage-build
 	@python3 dv/coverage/coverage_report.py --runs $(COV_RUN_DIR) --tests $(COV_TEST_LIST) \
 	  --exclude $(COV_EXCLUDE) --target $(COV_TARGET) --out $(COV_BUILD) $(COV_RUNS)
 
-coverage-build: $(foreach b,$(COV_BUILDS),$(COV_BUILD)/obj_$(b)/Vtb)
+coverage-build:
+	@$(MAKE) --no-print-directory -f dv/coverage/coverage.mk BUILD=$(BUILD) JOBS=$(JOBS) \
+	  -j$(words $(COV_BUILDS)) $(foreach b,$(COV_BUILDS),$(COV_BUILD)/obj_$(b)/Vtb)
 
-# The C++ compile of one build keeps about two cores busy, so the three builds run side by side.
 $(COV_BUILD)/obj_%/Vtb: $(COV_SOURCES)
 	@mkdir -p $(COV_BUILD)
 	@rm -rf $(COV_BUILD)/obj_$*
