@@ -51,10 +51,8 @@ group               samples
 ==================  =========================================================
 
 Types per pass are computed in the testbench from the committed
-configuration and the build's ``CLU_ENGINES`` with the commit's grouping
-rule: in flooding a type joins the open pass when it names the same two rows
-and the pass has fewer than ``CLU_ENGINES`` types, and in layered every type
-is a pass of its own. The testbench takes ``CLU_ENGINES`` from the plusarg
+configuration and the build's ``CLU_ENGINES``, with the grouping rule of the
+algorithm notes (section Passes and schedules). The testbench takes ``CLU_ENGINES`` from the plusarg
 ``+CLU_ENGINES=n`` and assumes 3, the parameter's default, without it. A
 build with another engine count must pass the plusarg.
 
