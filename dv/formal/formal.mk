@@ -13,7 +13,8 @@ FORMAL_TASKS   := host_input/prove host_input/cover \
                   seq/prove_plain seq/prove_cluster seq/prove_fold2 \
                   seq/progress_plain seq/progress_cluster seq/progress_fold2 \
                   seq/beats_plain seq/beats_cluster seq/beats_fold2 \
-                  seq/cover_plain seq/cover_cluster seq/cover_fold2
+                  seq/cover_plain seq/cover_cluster seq/cover_fold2 \
+                  vnu/own vnu/values vnu/cover
 FORMAL_TIMEOUT ?= 600
 
 .PHONY: formal formal-run

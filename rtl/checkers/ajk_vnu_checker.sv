@@ -5,57 +5,57 @@ module ajk_vnu_checker #(
     parameter integer PLANES     = 6,
     parameter integer POST_WORDS = 8
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic [                  79:0] cfg_prior,
-    input logic [                   3:0] cfg_block_cols,
-    input logic                          cfg_fold2,
-    input logic [                   6:0] cfg_lane_count,
-    input logic                          cfg_layered,
-    input logic                          seq_rd_valid,
-    input logic [                   2:0] seq_rd_post_word,
-    input logic [          LANES*17-1:0] vnu_rd_post,
-    input logic                          cnu_em_valid,
-    input logic [                   2:0] cnu_em_post_word,
-    input logic                          clu_em_valid,
-    input logic [                   2:0] clu_em_post_word,
-    input logic [            PLANES-1:0] clu_em_plane_en,
-    input logic                          seq_job_start,
-    input logic                          seq_flood_swap,
-    input logic                          seq_layer_end,
-    input logic                          seq_snapshot,
-    input logic                          vnu_valid_em,
-    input logic [            PLANES-1:0] vnu_plane_en_em,
-    input logic [PLANES*LANES*10-1:0]    vnu_new_em,
-    input logic [PLANES*LANES*10-1:0]    vnu_old_em,
-    input logic [            PLANES*6-1:0] vnu_weight_em,
-    input logic                          vnu_start_apply,
-    input logic                          vnu_swap_apply,
-    input logic                          vnu_layer_end_apply,
-    input logic                          vnu_valid_damp,
-    input logic                          vnu_valid_weight,
-    input logic                          vnu_valid_sum,
-    input logic                          vnu_valid_shift,
-    input logic                          vnu_last_shift,
-    input logic [                   2:0] vnu_word_shift,
-    input logic [        POST_WORDS-1:0] vnu_word_used,
-    input logic [        POST_WORDS-1:0] vnu_owner,
-    input logic [      2*POST_WORDS-1:0] vnu_write_shift,
-    input logic                          vnu_read_from_lambda,
-    input logic                          vnu_read_from_array1,
-    input logic [          LANES*17-1:0] vnu_base_acc,
-    input logic                          vnu_sum_valid,
-    input logic [          LANES*13-1:0] vnu_sum_delta,
-    input logic [          LANES*13-1:0] msg_sh_delta,
-    input logic                          vnu_acc_last,
-    input logic [      8*LANES*17-1:0]   vnu_post,
-    input logic                          vnu_idle
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic [               79:0] cfg_prior,
+    input logic [                3:0] cfg_block_cols,
+    input logic                       cfg_fold2,
+    input logic [                6:0] cfg_lane_count,
+    input logic                       cfg_layered,
+    input logic                       seq_rd_valid,
+    input logic [                2:0] seq_rd_post_word,
+    input logic [       LANES*17-1:0] vnu_rd_post,
+    input logic                       cnu_em_valid,
+    input logic [                2:0] cnu_em_post_word,
+    input logic                       clu_em_valid,
+    input logic [                2:0] clu_em_post_word,
+    input logic [         PLANES-1:0] clu_em_plane_en,
+    input logic                       seq_job_start,
+    input logic                       seq_flood_swap,
+    input logic                       seq_layer_end,
+    input logic                       seq_snapshot,
+    input logic                       vnu_valid_em,
+    input logic [         PLANES-1:0] vnu_plane_en_em,
+    input logic [PLANES*LANES*10-1:0] vnu_new_em,
+    input logic [PLANES*LANES*10-1:0] vnu_old_em,
+    input logic [       PLANES*6-1:0] vnu_weight_em,
+    input logic                       vnu_start_apply,
+    input logic                       vnu_swap_apply,
+    input logic                       vnu_layer_end_apply,
+    input logic                       vnu_valid_damp,
+    input logic                       vnu_valid_weight,
+    input logic                       vnu_valid_sum,
+    input logic                       vnu_valid_shift,
+    input logic                       vnu_last_shift,
+    input logic [                2:0] vnu_word_shift,
+    input logic [     POST_WORDS-1:0] vnu_word_used,
+    input logic [     POST_WORDS-1:0] vnu_owner,
+    input logic [   2*POST_WORDS-1:0] vnu_write_shift,
+    input logic                       vnu_read_from_lambda,
+    input logic                       vnu_read_from_array1,
+    input logic [       LANES*17-1:0] vnu_base_acc,
+    input logic                       vnu_sum_valid,
+    input logic [       LANES*13-1:0] vnu_sum_delta,
+    input logic [       LANES*13-1:0] msg_sh_delta,
+    input logic                       vnu_acc_last,
+    input logic [     8*LANES*17-1:0] vnu_post,
+    input logic                       vnu_idle
 );
 
-    localparam integer WORDS   = POST_WORDS;
-    localparam integer POST_W  = 17;
+    localparam integer WORDS = POST_WORDS;
+    localparam integer POST_W = 17;
     localparam integer DELTA_W = 13;
-    localparam integer WORD_W  = LANES * POST_W;
+    localparam integer WORD_W = LANES * POST_W;
 
     default clocking cb @(posedge clk);
     endclocking
@@ -113,16 +113,19 @@ module ajk_vnu_checker #(
     always_comb begin
         em_known = !$isunknown(vnu_plane_en_em);
         for (int plane = 0; plane < PLANES; plane++) begin
-            if (vnu_plane_en_em[plane] &&
-                $isunknown({vnu_new_em[plane*LANES*10+:LANES*10], vnu_old_em[plane*LANES*10+:LANES*10],
-                            vnu_weight_em[plane*6+:6]})) begin
+            if (vnu_plane_en_em[plane] && $isunknown(
+                    {vnu_new_em[plane*LANES*10+:LANES*10], vnu_old_em[plane*LANES*10+:LANES*10],
+                            vnu_weight_em[plane*6+:6]}
+                )) begin
                 em_known = 1'b0;
             end
         end
     end
 
     a_sum_known :
-    assert property ((vnu_valid_em && em_known) |-> ##3 (vnu_sum_valid && !$isunknown(vnu_sum_delta)));
+    assert property ((vnu_valid_em && em_known) |-> ##3 (vnu_sum_valid && !$isunknown(
+        vnu_sum_delta
+    )));
 
     // WRITE PATH TIMING
     a_write_timing :
@@ -175,19 +178,19 @@ module ajk_vnu_checker #(
         end
     end
 
-    logic [3:0]              emit_valid_q;
-    logic [3:0][2:0]         emit_word_q;
-    logic                    model_live;
-    logic [WORDS-1:0]        model_owner;
-    logic [WORDS-1:0]        model_owner_q;
-    logic [WORDS-1:0]        model_touched;
-    logic [WORDS-1:0]        model_fresh;
-    logic [WORDS*WORD_W-1:0] model_current;
-    logic [WORDS*WORD_W-1:0] model_next;
-    logic                    emit_valid;
-    logic [2:0]              emit_word;
-    logic                    model_acc;
-    logic [2:0]              model_acc_word;
+    logic [             3:0]      emit_valid_q;
+    logic [             3:0][2:0] emit_word_q;
+    logic                         model_live;
+    logic [       WORDS-1:0]      model_owner;
+    logic [       WORDS-1:0]      model_owner_q;
+    logic [       WORDS-1:0]      model_touched;
+    logic [       WORDS-1:0]      model_fresh;
+    logic [WORDS*WORD_W-1:0]      model_current;
+    logic [WORDS*WORD_W-1:0]      model_next;
+    logic                         emit_valid;
+    logic [             2:0]      emit_word;
+    logic                         model_acc;
+    logic [             2:0]      model_acc_word;
 
     assign emit_valid     = cnu_em_valid || clu_em_valid;
     assign emit_word      = clu_em_valid ? clu_em_post_word : cnu_em_post_word;
@@ -195,8 +198,8 @@ module ajk_vnu_checker #(
     assign model_acc_word = emit_word_q[3];
 
     // State after the pulses of this cycle, as a read in this cycle sees it
-    logic [WORDS-1:0]        view_owner;
-    logic [WORDS-1:0]        view_fresh;
+    logic [       WORDS-1:0] view_owner;
+    logic [       WORDS-1:0] view_fresh;
     logic [WORDS*WORD_W-1:0] view_current;
 
     always_comb begin
