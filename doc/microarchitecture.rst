@@ -215,12 +215,17 @@ signal                        from    width   meaning
 others
 ============================  ======  ======  =========================================
 
-``ajk_vnu`` damps each plane, writes the damped messages through
-``ajk_msg`` into the bank not being read, forms the contribution (flooding)
-or the difference of contributions (layered), sums the planes, has
-``ajk_msg`` rotate the sum back to column layout, and accumulates it into
-the posterior word. ``vnu_acc_last`` pulses in the cycle after the
-accumulation of a beat that carries the drain flag.
+``ajk_vnu`` takes one emit beat from either unit. A plain beat becomes
+plane 0 with weight 16 and engine 0's entry, and its other planes are
+disabled. The unit damps every plane, writes the damped unweighted planes
+through ``ajk_msg`` into the bank not being read, weights each enabled plane
+by its own counting number and adds the planes into one sum. In flooding
+the sum is Σ c(μ) over the enabled planes. In layered it is
+Σ (c(μ) − c(μold)) over engine 0's two planes, because every type is a layer
+of its own and no other engine carries a message. ``ajk_msg`` rotates the
+sum back to column layout, and the unit accumulates it into the posterior
+word. ``vnu_acc_last`` pulses in the cycle after the accumulation of a beat
+that carries the drain flag.
 
 Write path between the variable unit and the message unit, counted from an
 emit beat at the variable unit in cycle T:
@@ -242,11 +247,54 @@ signal                              from   width        meaning
 
 The word is accumulated at T + 4 and ``vnu_acc_last`` pulses at T + 5. When
 two beats in a row hit one word, the second takes the first one's result by
-forwarding. Damping is computed as ((16 − α)·μnew + α·μold + 8) >> 4, which
-equals the specified form. A read or a snapshot in the cycle of a job start,
-swap or layer end sees the state after the pulse. No pulse comes while a beat
-is in the variable unit's last two stages, pulses are at least two cycles
-apart, and ``seq_bank`` never changes while a beat is in flight.
+forwarding. A read or a snapshot in the cycle of a job start, swap or layer
+end sees the state after the pulse. The variable unit applies a pulse to its
+arrays one cycle after it arrives, and neither cycle may meet a beat in the
+unit's last two stages, so no pulse comes two to four cycles after an emit
+beat. Pulses are at least two cycles apart, and ``seq_bank`` never changes
+while a beat is in flight.
+
+We build the variable unit's write path in four stages, named by the
+register that closes each:
+
+- Damp (T + 1). ((16 − α)·μnew + α·μold + 8) >> 4 equals the specified
+  form. It is formed from four rows that take μold or μnew by the bits of α,
+  plus μnew and the rounding constant. α is static during a job, so the rows
+  are a mux, and three carry-save levels feed one add and the saturation.
+- Weight (T + 2). Each enabled plane is weighted and saturated. A disabled
+  plane is forced to 0 here, so unknown data on it never reaches the sum.
+  The old contribution is negated through the weight, because
+  −((w·μ + 8) >> 4) equals (−w·μ + 7) >> 4 and the saturation is symmetric.
+- Sum (T + 3). A carry-save tree of full adders reduces the terms to two
+  rows, and one 13-bit add per lane finishes the sum. There are P terms for
+  the planes and two for engine 0's old contributions (one without the
+  cluster engine), at most ten, which takes five levels. Eight saturated
+  contributions fit 13 bits, and so does a layered difference of two planes.
+- Shift (T + 4). The base word is read while ``ajk_msg`` rotates the sum,
+  and the returned sum is added to it, or to the previous beat's result
+  when that beat hit the same word.
+
+The two posterior arrays keep an owner bit and a touched bit for every
+word. A word is current in the array that its owner bit names, and it is
+touched once it has been accumulated since the last pulse. An accumulation
+writes the other array, starting on the first touch from λ in flooding and
+from the current value in layered. A swap makes the other array current for
+every word, with λ for an untouched word, and a layer end flips the owner of
+the touched words only, so no read of a layer sees that layer's updates.
+
+We prove the ownership rules with SymbiYosys on the unit alone at two
+lanes, one engine and two posterior words (``POST_WORDS``, a parameter that
+only the proofs reduce). A layered read takes the owner array and a
+flooding read the current array or λ, an accumulation always writes the
+other array, and a layer end flips the owner of exactly the touched words.
+A model built from the pulses, the emit beats and the returned sums alone
+holds every word's current and accumulating value, and reads and the
+current posteriors must equal it, so no accumulation is lost or repeated,
+forwarding included. The message unit is cut away, so the returned sums are
+free inputs. ``make formal`` runs these as tasks ``vnu/own`` (full proof,
+PDR), ``vnu/values`` (full proof, k-induction at depth 12) and
+``vnu/cover``. The bound checker carries the same rules as assertions, so
+they also run in the top-level tests.
 
 Sequencer and variable unit
 ---------------------------
