@@ -286,15 +286,25 @@ module ajk_vnu #(
     assign vnu_valid_em = cnu_em_valid || vnu_from_clu_em;
 
     // DAMPED PLANES
-    wire [PLANES*MSG_W-1:0] vnu_mu_em;
+    // Every plane steers its rows from its own copy of alpha, one cycle behind
+    // the register, so the damp stage starts at a local flop with a small
+    // fanout. Alpha changes only while the core is idle.
+    reg  [PLANES*ALPHA_W-1:0] vnu_alpha;
+    wire [PLANES*MSG_W-1:0]   vnu_mu_em;
+
+    always @(posedge clk) begin
+        vnu_alpha <= {PLANES{cfg_damping}};
+    end
 
     generate
         for (plane = 0; plane < PLANES; plane = plane + 1) begin : g_damp_plane
+            wire [ALPHA_W-1:0] alpha = vnu_alpha[plane*ALPHA_W+:ALPHA_W];
+
             for (lane = 0; lane < LANES; lane = lane + 1) begin : g_damp_lane
                 localparam integer AT = plane * MSG_W + lane * LLR_W;
 
                 assign vnu_mu_em[AT+:LLR_W] =
-                    damp_llr(vnu_new_em[AT+:LLR_W], vnu_old_em[AT+:LLR_W], cfg_damping);
+                    damp_llr(vnu_new_em[AT+:LLR_W], vnu_old_em[AT+:LLR_W], alpha);
             end
         end
     endgenerate
