@@ -259,8 +259,11 @@ register that closes each:
 
 - Damp (T + 1). ((16 − α)·μnew + α·μold + 8) >> 4 equals the specified
   form. It is formed from four rows that take μold or μnew by the bits of α,
-  plus μnew and the rounding constant. α is static during a job, so the rows
-  are a mux, and three carry-save levels feed one add and the saturation.
+  plus μnew and the rounding constant, so the rows are a mux and three
+  carry-save levels feed one add and the saturation. Every plane takes α
+  from its own register copy of ``cfg_damping``, one cycle behind it, to
+  keep the fanout of the mux selects small. α changes only while the core
+  is idle.
 - Weight (T + 2). Each enabled plane is weighted and saturated. A disabled
   plane is forced to 0 here, so unknown data on it never reaches the sum.
   The old contribution is negated through the weight, because
