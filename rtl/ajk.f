@@ -19,6 +19,7 @@ rtl/ajk_cnu.v
 rtl/ajk_clu_role.v
 rtl/ajk_clu_exchange.v
 rtl/ajk_clu_pair.v
+rtl/ajk_clu_engine.v
 rtl/ajk_clu.v
 rtl/ajk_vnu.v
 rtl/ajk_out_check.v

@@ -1,179 +1,194 @@
-// Cluster-region check unit: collect, exchange, pair logic and emit of one cluster type at a time.
+// Cluster-region check unit: the cluster engines of one pass side by side, fed from one beat.
 
 module ajk_clu #(
-    parameter integer LANES = 121
+    parameter integer LANES       = 121,
+    parameter integer CLU_ENGINES = 3
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // CONFIGURATION
-    input  wire [3:0]          cfg_lift_m,
-    input  wire [6:0]          cfg_lane_count,
-    input  wire [LANES*4-1:0]  cfg_lane_j,
-    input  wire                cfg_fold2,
-    input  wire [31:0]         cfg_type_row1,
-    input  wire [31:0]         cfg_type_row2,
-    input  wire [47:0]         cfg_type_slot1a,
-    input  wire [47:0]         cfg_type_slot1b,
-    input  wire [47:0]         cfg_type_slot2a,
-    input  wire [47:0]         cfg_type_slot2b,
-    input  wire [95:0]         cfg_type_w_rem,
-    input  wire [95:0]         cfg_type_w_pair,
-    input  wire [15:0]         cfg_type_xchg_word_off,
-    input  wire [111:0]        cfg_type_xchg_group_rot,
-    input  wire [63:0]         cfg_type_xchg_lane_rot,
+    input wire [                 3:0] cfg_lift_m,
+    input wire [                 6:0] cfg_lane_count,
+    input wire [         LANES*4-1:0] cfg_lane_j,
+    input wire                        cfg_fold2,
+    input wire [                31:0] cfg_type_row1,
+    input wire [                31:0] cfg_type_row2,
+    input wire [                47:0] cfg_type_slot1a,
+    input wire [                47:0] cfg_type_slot1b,
+    input wire [                47:0] cfg_type_slot2a,
+    input wire [                47:0] cfg_type_slot2b,
+    input wire [                95:0] cfg_type_w_rem,
+    input wire [                95:0] cfg_type_w_pair,
+    input wire [                15:0] cfg_type_xchg_word_off,
+    input wire [               111:0] cfg_type_xchg_group_rot,
+    input wire [                63:0] cfg_type_xchg_lane_rot,
+    input wire [  16*CLU_ENGINES-1:0] cfg_cpass_engine_en,
+    input wire [16*CLU_ENGINES*4-1:0] cfg_cpass_type,
+    input wire [16*CLU_ENGINES*8-1:0] cfg_cpass_entry,
 
     // READ BEATS
-    input  wire                msg_beat_valid,
-    input  wire [LANES*17-1:0] msg_beat_post,
-    input  wire [LANES*10-1:0] msg_beat_old0,
-    input  wire [LANES*10-1:0] msg_beat_old1,
-    input  wire [35:0]         msg_beat_tag,
-    input  wire [LANES-1:0]    msg_beat_syndrome,
+    input wire                              msg_beat_valid,
+    input wire [              LANES*17-1:0] msg_beat_post,
+    input wire [2*CLU_ENGINES*LANES*10-1:0] msg_beat_old,
+    input wire [                      35:0] msg_beat_tag,
+    input wire [                 LANES-1:0] msg_beat_syndrome,
 
     // EMIT BEATS
-    output reg                 clu_em_valid,
-    output reg  [LANES*10-1:0] clu_em_new0,
-    output reg  [LANES*10-1:0] clu_em_new1,
-    output reg  [LANES*10-1:0] clu_em_old0,
-    output reg  [LANES*10-1:0] clu_em_old1,
-    output reg  [1:0]          clu_em_plane_en,
-    output reg  [5:0]          clu_em_weight0,
-    output reg  [5:0]          clu_em_weight1,
-    output reg  [7:0]          clu_em_entry,
-    output reg  [2:0]          clu_em_post_word,
-    output reg  [6:0]          clu_em_group_rot,
-    output reg  [3:0]          clu_em_lane_rot,
-    output reg                 clu_em_pass_last,
+    output reg                               clu_em_valid,
+    output wire [2*CLU_ENGINES*LANES*10-1:0] clu_em_new,
+    output wire [2*CLU_ENGINES*LANES*10-1:0] clu_em_old,
+    output wire [         2*CLU_ENGINES-1:0] clu_em_plane_en,
+    output wire [       2*CLU_ENGINES*6-1:0] clu_em_weight,
+    output reg  [         CLU_ENGINES*8-1:0] clu_em_entry,
+    output reg  [                       2:0] clu_em_post_word,
+    output reg  [                       6:0] clu_em_group_rot,
+    output reg  [                       3:0] clu_em_lane_rot,
+    output reg                               clu_em_pass_last,
 
-    output wire                clu_idle
+    output wire clu_idle
 );
 
-`include "ajk_defs.vh"
+    `include "ajk_defs.vh"
 
-    localparam integer LLR_W      = AJK_LLR_W;
-    localparam integer MSG_W      = LANES * LLR_W;
-    localparam integer SLOT_W     = AJK_SLOT_W;
-    localparam integer TYPE_W     = AJK_TYPE_W;
-    localparam integer ROW_W      = AJK_ROW_W;
-    localparam integer WEIGHT_W   = AJK_WEIGHT_W;
-    localparam integer GROT_W     = AJK_GROT_W;
-    localparam integer ROT_W      = AJK_ROT_W;
-    localparam integer WB_W       = AJK_ENTRY_W + AJK_PWORD_W + AJK_GROT_W + AJK_ROT_W;
-    localparam integer PREFIX_AW  = 5;                         // side, word, slot
-    localparam integer PREFIX_W   = 2 * MSG_W + 2;             // both roles with their empty flags
+    localparam integer ENGINES = CLU_ENGINES;
+    localparam integer LLR_W = AJK_LLR_W;
+    localparam integer MSG_W = LANES * LLR_W;
+    localparam integer SLOT_W = AJK_SLOT_W;
+    localparam integer TYPE_W = AJK_TYPE_W;
+    localparam integer TYPES = AJK_MAX_TYPES;
+    localparam integer CPASS_W = AJK_CPASS_W;
+    localparam integer ENTRY_W = AJK_ENTRY_W;
+    localparam integer ROW_W = AJK_ROW_W;
+    localparam integer GROT_W = AJK_GROT_W;
+    localparam integer ROT_W = AJK_ROT_W;
+    localparam integer WEIGHT_W = AJK_WEIGHT_W;
+    localparam integer WB_W = AJK_PWORD_W + AJK_GROT_W + AJK_ROT_W;
+
+    genvar type_index;
+    genvar engine;
+
+    // DERIVED CONFIGURATION
+    // Registered because the configuration is static while a job is in the core
+    // and a commit takes hundreds of cycles before a job can start.
+    reg [       TYPES-1:0] clu_type_same_row;
+    reg [TYPES*GROT_W-1:0] clu_type_group_carry;  // (q·m + m) mod N
+    reg [TYPES*GROT_W-1:0] clu_type_inv_group_rot;  // (N - q·m) mod N
+    reg [TYPES*GROT_W-1:0] clu_type_inv_group_carry;  // (N - carry) mod N
+    reg [ TYPES*ROT_W-1:0] clu_type_inv_lane_rot;  // (m - b) mod m
+
+    generate
+        for (type_index = 0; type_index < TYPES; type_index = type_index + 1) begin : g_type
+            wire [ROW_W-1:0] row1 = cfg_type_row1[type_index*ROW_W+:ROW_W];
+            wire [ROW_W-1:0] row2 = cfg_type_row2[type_index*ROW_W+:ROW_W];
+            wire [GROT_W-1:0] group_rot = cfg_type_xchg_group_rot[type_index*GROT_W+:GROT_W];
+            wire [ROT_W-1:0] lane_rot = cfg_type_xchg_lane_rot[type_index*ROT_W+:ROT_W];
+            wire [GROT_W-1:0] group_step = group_rot + {{(GROT_W - AJK_LIFT_W) {1'b0}}, cfg_lift_m};
+            wire [GROT_W-1:0] group_carry = (group_step == cfg_lane_count) ? {GROT_W{1'b0}} : group_step;
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    clu_type_same_row[type_index]                       <= 1'b0;
+                    clu_type_group_carry[type_index*GROT_W+:GROT_W]     <= {GROT_W{1'b0}};
+                    clu_type_inv_group_rot[type_index*GROT_W+:GROT_W]   <= {GROT_W{1'b0}};
+                    clu_type_inv_group_carry[type_index*GROT_W+:GROT_W] <= {GROT_W{1'b0}};
+                    clu_type_inv_lane_rot[type_index*ROT_W+:ROT_W]      <= {ROT_W{1'b0}};
+                end else begin
+                    clu_type_same_row[type_index] <= (row1 == row2);
+                    clu_type_group_carry[type_index*GROT_W+:GROT_W] <= group_carry;
+                    clu_type_inv_group_rot[type_index*GROT_W+:GROT_W]     <=
+                        (group_rot == {GROT_W{1'b0}}) ? {GROT_W{1'b0}} : cfg_lane_count - group_rot;
+                    clu_type_inv_group_carry[type_index*GROT_W+:GROT_W]   <=
+                        (group_carry == {GROT_W{1'b0}}) ? {GROT_W{1'b0}} : cfg_lane_count - group_carry;
+                    clu_type_inv_lane_rot[type_index*ROT_W+:ROT_W]        <=
+                        (lane_rot == {ROT_W{1'b0}}) ? {ROT_W{1'b0}} : cfg_lift_m - lane_rot;
+                end
+            end
+        end
+    endgenerate
 
     // BEAT DECODE
-    wire [1:0]          kind_in      = msg_beat_tag[AJK_TAG_KIND_LSB+:2];
-    wire                collect_in   = msg_beat_valid && (kind_in == AJK_KIND_COLLECT);
-    wire                emit_in      = msg_beat_valid && (kind_in == AJK_KIND_EMIT);
-    wire                side_in      = msg_beat_tag[AJK_TAG_SIDE];
-    wire [SLOT_W-1:0]   slot_in      = msg_beat_tag[AJK_TAG_SLOT_LSB+:SLOT_W];
-    wire                word_in      = msg_beat_tag[AJK_TAG_WORD];
-    wire [TYPE_W-1:0]   type_in      = msg_beat_tag[AJK_TAG_TYPE_LSB+:TYPE_W];
-    wire                first_in     = msg_beat_tag[AJK_TAG_FIRST];
-    wire                last_in      = msg_beat_tag[AJK_TAG_LAST];
-    wire                pass_last_in = msg_beat_tag[AJK_TAG_PASS_LAST];
-    wire [WB_W-1:0]     wb_in        = {msg_beat_tag[AJK_TAG_ENTRY_LSB+:AJK_ENTRY_W],
-                                        msg_beat_tag[AJK_TAG_PWORD_LSB+:AJK_PWORD_W],
-                                        msg_beat_tag[AJK_TAG_GROT_LSB+:AJK_GROT_W],
-                                        msg_beat_tag[AJK_TAG_LROT_LSB+:AJK_ROT_W]};
+    wire [1:0] kind_in = msg_beat_tag[AJK_TAG_KIND_LSB+:2];
+    wire collect_in = msg_beat_valid && (kind_in == AJK_KIND_COLLECT);
+    wire emit_in = msg_beat_valid && (kind_in == AJK_KIND_EMIT);
+    wire side_in = msg_beat_tag[AJK_TAG_SIDE];
+    wire [SLOT_W-1:0] slot_in = msg_beat_tag[AJK_TAG_SLOT_LSB+:SLOT_W];
+    wire word_in = msg_beat_tag[AJK_TAG_WORD];
+    wire [CPASS_W-1:0] cpass_in = msg_beat_tag[AJK_TAG_CPASS_LSB+:CPASS_W];
+    wire first_in = msg_beat_tag[AJK_TAG_FIRST];
+    wire last_in = msg_beat_tag[AJK_TAG_LAST];
+    wire pass_last_in = msg_beat_tag[AJK_TAG_PASS_LAST];
+    wire [ENTRY_W-1:0] entry_tag_in = msg_beat_tag[AJK_TAG_ENTRY_LSB+:ENTRY_W];
+    wire [WB_W-1:0] wb_in = {
+        msg_beat_tag[AJK_TAG_PWORD_LSB+:AJK_PWORD_W],
+        msg_beat_tag[AJK_TAG_GROT_LSB+:AJK_GROT_W],
+        msg_beat_tag[AJK_TAG_LROT_LSB+:AJK_ROT_W]
+    };
 
-    // TYPE FIELDS
-    wire [ROW_W-1:0]    row1_in      = cfg_type_row1[type_in*ROW_W+:ROW_W];
-    wire [ROW_W-1:0]    row2_in      = cfg_type_row2[type_in*ROW_W+:ROW_W];
-    wire [SLOT_W-1:0]   slot1a_in    = cfg_type_slot1a[type_in*SLOT_W+:SLOT_W];
-    wire [SLOT_W-1:0]   slot1b_in    = cfg_type_slot1b[type_in*SLOT_W+:SLOT_W];
-    wire [SLOT_W-1:0]   slot2a_in    = cfg_type_slot2a[type_in*SLOT_W+:SLOT_W];
-    wire [SLOT_W-1:0]   slot2b_in    = cfg_type_slot2b[type_in*SLOT_W+:SLOT_W];
-    wire [WEIGHT_W-1:0] w_rem_in     = cfg_type_w_rem[type_in*WEIGHT_W+:WEIGHT_W];
-    wire [WEIGHT_W-1:0] w_pair_in    = cfg_type_w_pair[type_in*WEIGHT_W+:WEIGHT_W];
-    wire                same_row_in  = (row1_in == row2_in);
+    // PASS TABLE
+    // Engine 0 writes back to the tag's entry. The other engines take their
+    // pass's entry base plus 8·w + k.
+    wire [ENGINES-1:0] engine_en_in;
+    wire [ENGINES*TYPE_W-1:0] engine_type_in;
+    wire [ENGINES*ENTRY_W-1:0] engine_entry_in;
 
-    // ROLES OF THE BEAT
-    // Same-row types give every check both roles. Cross-row types give R1 words
-    // the c1 role and R2 words the c2 role.
-    wire                role1_in     = !side_in;
-    wire                role2_in     = same_row_in || side_in;
-    wire                pair_a_in    = (slot_in == slot1a_in);
-    wire                pair_b_in    = (slot_in == slot1b_in);
-    wire                rem1_in      = !pair_a_in && !pair_b_in;
-    wire                rem2_in      = (slot_in != slot2a_in) && (slot_in != slot2b_in);
-    wire                pass_end_in  = collect_in && last_in && (word_in == cfg_fold2) &&
-                                       (side_in == !same_row_in);
+    generate
+        for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_pass_table
+            wire [ENTRY_W-1:0] entry_base = cfg_cpass_entry[(cpass_in*ENGINES+engine)*ENTRY_W+:ENTRY_W];
 
-    // FOLD STAGE
-    reg                 clu_collect_s1;
-    reg                 clu_emit_s1;
-    reg                 clu_side_s1;
-    reg  [SLOT_W-1:0]   clu_slot_s1;
-    reg                 clu_word_s1;
-    reg                 clu_first_s1;
-    reg                 clu_last_s1;
-    reg                 clu_pass_end_s1;
-    reg                 clu_pass_last_s1;
-    reg                 clu_role1_s1;
-    reg                 clu_role2_s1;
-    reg                 clu_pair_a_s1;
-    reg                 clu_pair_b_s1;
-    reg                 clu_rem1_s1;
-    reg                 clu_rem2_s1;
-    reg  [WEIGHT_W-1:0] clu_w_rem_s1;
-    reg  [WEIGHT_W-1:0] clu_w_pair_s1;
-    reg                 clu_word_off_s1;
-    reg  [GROT_W-1:0]   clu_group_rot_s1;
-    reg  [ROT_W-1:0]    clu_lane_rot_s1;
-    reg  [WB_W-1:0]     clu_wb_s1;
-    reg  [LANES-1:0]    clu_syndrome_s1;
-    reg  [MSG_W-1:0]    clu_old0_s1;
-    reg  [MSG_W-1:0]    clu_old1_s1;
+            assign engine_en_in[engine] = cfg_cpass_engine_en[cpass_in*ENGINES+engine];
+            assign engine_type_in[engine*TYPE_W+:TYPE_W] = cfg_cpass_type[(cpass_in*ENGINES+engine)*TYPE_W+:TYPE_W];
+
+            if (engine == 0) begin : g_tag_entry
+                // Only the tag's entry is used for engine 0, so its base is left unread.
+                /* verilator lint_off UNUSEDSIGNAL */
+                wire [ENTRY_W-1:0] unused_base = entry_base;
+                /* verilator lint_on UNUSEDSIGNAL */
+                assign engine_entry_in[0+:ENTRY_W] = entry_tag_in;
+            end else begin : g_table_entry
+                assign engine_entry_in[engine*ENTRY_W+:ENTRY_W] =
+                    entry_base + {{(ENTRY_W - 4) {1'b0}}, word_in, slot_in};
+            end
+        end
+    endgenerate
+
+    // SHARED STAGES
+    reg                       clu_beat_s1;
+    reg                       clu_emit_s1;
+    reg                       clu_pass_last_s1;
+    reg [           WB_W-1:0] clu_wb_s1;
+    reg [ENGINES*ENTRY_W-1:0] clu_entry_s1;
+    reg [          LANES-1:0] clu_syndrome_s1;
+    reg                       clu_emit_s2;
+    reg                       clu_pass_last_s2;
+    reg [           WB_W-1:0] clu_wb_s2;
+    reg [ENGINES*ENTRY_W-1:0] clu_entry_s2;
+    reg [          LANES-1:0] clu_syndrome_s2;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            clu_collect_s1   <= 1'b0;
+            clu_beat_s1      <= 1'b0;
             clu_emit_s1      <= 1'b0;
-            clu_side_s1      <= 1'b0;
-            clu_slot_s1      <= {SLOT_W{1'b0}};
-            clu_word_s1      <= 1'b0;
-            clu_first_s1     <= 1'b0;
-            clu_last_s1      <= 1'b0;
-            clu_pass_end_s1  <= 1'b0;
             clu_pass_last_s1 <= 1'b0;
-            clu_role1_s1     <= 1'b0;
-            clu_role2_s1     <= 1'b0;
-            clu_pair_a_s1    <= 1'b0;
-            clu_pair_b_s1    <= 1'b0;
-            clu_rem1_s1      <= 1'b0;
-            clu_rem2_s1      <= 1'b0;
-            clu_w_rem_s1     <= {WEIGHT_W{1'b0}};
-            clu_w_pair_s1    <= {WEIGHT_W{1'b0}};
-            clu_word_off_s1  <= 1'b0;
-            clu_group_rot_s1 <= {GROT_W{1'b0}};
-            clu_lane_rot_s1  <= {ROT_W{1'b0}};
             clu_wb_s1        <= {WB_W{1'b0}};
+            clu_entry_s1     <= {(ENGINES * ENTRY_W) {1'b0}};
+            clu_emit_s2      <= 1'b0;
+            clu_pass_last_s2 <= 1'b0;
+            clu_wb_s2        <= {WB_W{1'b0}};
+            clu_entry_s2     <= {(ENGINES * ENTRY_W) {1'b0}};
         end else begin
-            clu_collect_s1  <= collect_in;
-            clu_emit_s1     <= emit_in;
-            clu_pass_end_s1 <= pass_end_in;
-            if (collect_in || emit_in) begin
-                clu_side_s1      <= side_in;
-                clu_slot_s1      <= slot_in;
-                clu_word_s1      <= word_in;
-                clu_first_s1     <= first_in;
-                clu_last_s1      <= last_in;
+            clu_beat_s1 <= collect_in || emit_in;
+            clu_emit_s1 <= emit_in;
+            clu_emit_s2 <= clu_emit_s1;
+            if (emit_in) begin
                 clu_pass_last_s1 <= pass_last_in;
-                clu_role1_s1     <= role1_in;
-                clu_role2_s1     <= role2_in;
-                clu_pair_a_s1    <= pair_a_in;
-                clu_pair_b_s1    <= pair_b_in;
-                clu_rem1_s1      <= rem1_in;
-                clu_rem2_s1      <= rem2_in;
-                clu_w_rem_s1     <= w_rem_in;
-                clu_w_pair_s1    <= w_pair_in;
-                clu_word_off_s1  <= cfg_type_xchg_word_off[type_in];
-                clu_group_rot_s1 <= cfg_type_xchg_group_rot[type_in*GROT_W+:GROT_W];
-                clu_lane_rot_s1  <= cfg_type_xchg_lane_rot[type_in*ROT_W+:ROT_W];
                 clu_wb_s1        <= wb_in;
+                clu_entry_s1     <= engine_entry_in;
+            end
+            if (clu_emit_s1) begin
+                clu_pass_last_s2 <= clu_pass_last_s1;
+                clu_wb_s2        <= clu_wb_s1;
+                clu_entry_s2     <= clu_entry_s1;
             end
         end
     end
@@ -181,265 +196,86 @@ module ajk_clu #(
     always @(posedge clk) begin
         if (collect_in || emit_in) begin
             clu_syndrome_s1 <= msg_beat_syndrome;
-            clu_old0_s1     <= msg_beat_old0;
-            clu_old1_s1     <= msg_beat_old1;
         end
-    end
-
-    wire clu_beat_s1    = clu_collect_s1 || clu_emit_s1;
-    wire role1_active_s1 = clu_beat_s1 && clu_role1_s1;
-    wire role2_active_s1 = clu_beat_s1 && clu_role2_s1;
-
-    // PREFIX MEMORY
-    // Written by the fold stage of collect beats, read by emit beats on arrival.
-    // The emit gap keeps the two apart.
-    wire                 prefix_enable = clu_collect_s1 || emit_in;
-    wire                 prefix_write  = clu_collect_s1;
-    wire [PREFIX_AW-1:0] prefix_addr   = clu_collect_s1 ? {clu_side_s1, clu_word_s1, clu_slot_s1} :
-                                                          {side_in, word_in, slot_in};
-    wire [MSG_W-1:0]     role1_prefix_wdata;
-    wire [MSG_W-1:0]     role2_prefix_wdata;
-    wire                 role1_prefix_wempty;
-    wire                 role2_prefix_wempty;
-    wire [PREFIX_W-1:0]  prefix_rdata;
-
-    ajk_ram_sp #(
-        .DEPTH(AJK_PREFIX_DEPTH),
-        .WIDTH(PREFIX_W)
-    ) u_prefix (
-        .clk       (clk),
-        .ram_enable(prefix_enable),
-        .ram_write (prefix_write),
-        .ram_addr  (prefix_addr),
-        .ram_wdata ({role2_prefix_wempty, role1_prefix_wempty, role2_prefix_wdata, role1_prefix_wdata}),
-        .ram_rdata (prefix_rdata)
-    );
-
-    // MESSAGE STAGE
-    reg                 clu_emit_s2;
-    reg                 clu_word_s2;
-    reg                 clu_last_s2;
-    reg                 clu_role2_s2;
-    reg                 clu_plane0_s2;
-    reg                 clu_plane1_s2;
-    reg                 clu_pair_a_s2;
-    reg                 clu_pair_b_s2;
-    reg                 clu_pass_last_s2;
-    reg  [WEIGHT_W-1:0] clu_weight0_s2;
-    reg  [WEIGHT_W-1:0] clu_weight1_s2;
-    reg  [WB_W-1:0]     clu_wb_s2;
-    reg  [LANES-1:0]    clu_syndrome_s2;
-    reg  [MSG_W-1:0]    clu_old0_s2;
-    reg  [MSG_W-1:0]    clu_old1_s2;
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            clu_emit_s2      <= 1'b0;
-            clu_word_s2      <= 1'b0;
-            clu_last_s2      <= 1'b0;
-            clu_role2_s2     <= 1'b0;
-            clu_plane0_s2    <= 1'b0;
-            clu_plane1_s2    <= 1'b0;
-            clu_pair_a_s2    <= 1'b0;
-            clu_pair_b_s2    <= 1'b0;
-            clu_pass_last_s2 <= 1'b0;
-            clu_weight0_s2   <= {WEIGHT_W{1'b0}};
-            clu_weight1_s2   <= {WEIGHT_W{1'b0}};
-            clu_wb_s2        <= {WB_W{1'b0}};
-        end else begin
-            clu_emit_s2 <= clu_emit_s1;
-            if (clu_emit_s1) begin
-                clu_word_s2      <= clu_word_s1;
-                clu_last_s2      <= clu_last_s1;
-                clu_role2_s2     <= clu_role2_s1;
-                clu_plane0_s2    <= clu_role1_s1;
-                clu_plane1_s2    <= clu_role2_s1 && clu_rem2_s1;
-                clu_pair_a_s2    <= clu_pair_a_s1;
-                clu_pair_b_s2    <= clu_pair_b_s1;
-                clu_pass_last_s2 <= clu_pass_last_s1;
-                clu_weight0_s2   <= clu_rem1_s1 ? clu_w_rem_s1 : clu_w_pair_s1;
-                clu_weight1_s2   <= clu_w_rem_s1;
-                clu_wb_s2        <= clu_wb_s1;
-            end
-        end
-    end
-
-    always @(posedge clk) begin
         if (clu_emit_s1) begin
             clu_syndrome_s2 <= clu_syndrome_s1;
-            clu_old0_s2     <= clu_old0_s1;
-            clu_old1_s2     <= clu_old1_s1;
         end
     end
 
-    // ROLES
-    wire [MSG_W-1:0]   role1_v_s1;
-    // The c2 role has no pair inputs, so its extrinsic inputs are not used here.
+    // ENGINES
+    // The engines' emit flags are read only by the bound checker.
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [MSG_W-1:0]   role2_v_s1;
+    wire [ENGINES-1:0] engine_em_valid;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [2*MSG_W-1:0] role1_fold;
-    wire [2*MSG_W-1:0] role2_fold;
-    wire [MSG_W-1:0]   role1_msg_s2;
-    wire [MSG_W-1:0]   role2_msg_s2;
-    wire [2*MSG_W-1:0] pair_parity;
-    wire [MSG_W-1:0]   pair_virtual;
-    wire [MSG_W-1:0]   pair_msg_a;
-    wire [MSG_W-1:0]   pair_msg_b;
-    wire [MSG_W-1:0]   xchg_virtual;
-    wire [MSG_W-1:0]   xchg_l2_x1;
-    wire               xchg_valid_x0;
-    wire               xchg_word_x0;
-    wire               pair_busy;
-    wire               xchg_busy;
+    wire [ENGINES-1:0] engine_idle;
 
-    ajk_clu_role #(
-        .LANES(LANES)
-    ) u_role1 (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .role_load_in      (collect_in || emit_in),
-        .role_post_in      (msg_beat_post),
-        .role_old_in       (msg_beat_old0),
-        .role_active_s1    (role1_active_s1),
-        .role_collect_s1   (clu_collect_s1),
-        .role_first_s1     (clu_first_s1),
-        .role_last_s1      (clu_last_s1),
-        .role_rem_s1       (clu_rem1_s1),
-        .role_word_s1      (clu_word_s1),
-        .role_syndrome_s1  (clu_syndrome_s1),
-        .role_v_s1         (role1_v_s1),
-        .role_prefix_wdata (role1_prefix_wdata),
-        .role_prefix_wempty(role1_prefix_wempty),
-        .role_prefix_rdata (prefix_rdata[0+:MSG_W]),
-        .role_prefix_rempty(prefix_rdata[2*MSG_W]),
-        .role_fold         (role1_fold),
-        .role_syndrome_s2  (clu_syndrome_s2),
-        .role_virtual_s2   (pair_virtual),
-        .role_msg_s2       (role1_msg_s2)
-    );
+    generate
+        for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_engine
+            ajk_clu_engine #(
+                .LANES(LANES)
+            ) u_engine (
+                .clk                     (clk),
+                .rst_n                   (rst_n),
+                .cfg_lift_m              (cfg_lift_m),
+                .cfg_lane_count          (cfg_lane_count),
+                .cfg_lane_j              (cfg_lane_j),
+                .cfg_fold2               (cfg_fold2),
+                .cfg_type_slot1a         (cfg_type_slot1a),
+                .cfg_type_slot1b         (cfg_type_slot1b),
+                .cfg_type_slot2a         (cfg_type_slot2a),
+                .cfg_type_slot2b         (cfg_type_slot2b),
+                .cfg_type_w_rem          (cfg_type_w_rem),
+                .cfg_type_w_pair         (cfg_type_w_pair),
+                .cfg_type_xchg_word_off  (cfg_type_xchg_word_off),
+                .cfg_type_xchg_group_rot (cfg_type_xchg_group_rot),
+                .cfg_type_xchg_lane_rot  (cfg_type_xchg_lane_rot),
+                .clu_type_same_row       (clu_type_same_row),
+                .clu_type_group_carry    (clu_type_group_carry),
+                .clu_type_inv_group_rot  (clu_type_inv_group_rot),
+                .clu_type_inv_group_carry(clu_type_inv_group_carry),
+                .clu_type_inv_lane_rot   (clu_type_inv_lane_rot),
+                .engine_collect_in       (collect_in && engine_en_in[engine]),
+                .engine_emit_in          (emit_in && engine_en_in[engine]),
+                .engine_type_in          (engine_type_in[engine*TYPE_W+:TYPE_W]),
+                .engine_side_in          (side_in),
+                .engine_slot_in          (slot_in),
+                .engine_word_in          (word_in),
+                .engine_first_in         (first_in),
+                .engine_last_in          (last_in),
+                .engine_post_in          (msg_beat_post),
+                .engine_old_in           (msg_beat_old[engine*2*MSG_W+:2*MSG_W]),
+                .clu_syndrome_s1         (clu_syndrome_s1),
+                .clu_syndrome_s2         (clu_syndrome_s2),
+                .engine_em_valid         (engine_em_valid[engine]),
+                .engine_em_plane_en      (clu_em_plane_en[engine*2+:2]),
+                .engine_em_new           (clu_em_new[engine*2*MSG_W+:2*MSG_W]),
+                .engine_em_old           (clu_em_old[engine*2*MSG_W+:2*MSG_W]),
+                .engine_em_weight        (clu_em_weight[engine*2*WEIGHT_W+:2*WEIGHT_W]),
+                .engine_idle             (engine_idle[engine])
+            );
+        end
+    endgenerate
 
-    ajk_clu_role #(
-        .LANES(LANES)
-    ) u_role2 (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .role_load_in      (collect_in || emit_in),
-        .role_post_in      (msg_beat_post),
-        .role_old_in       (msg_beat_old1),
-        .role_active_s1    (role2_active_s1),
-        .role_collect_s1   (clu_collect_s1),
-        .role_first_s1     (clu_first_s1),
-        .role_last_s1      (clu_last_s1),
-        .role_rem_s1       (clu_rem2_s1),
-        .role_word_s1      (clu_word_s1),
-        .role_syndrome_s1  (clu_syndrome_s1),
-        .role_v_s1         (role2_v_s1),
-        .role_prefix_wdata (role2_prefix_wdata),
-        .role_prefix_wempty(role2_prefix_wempty),
-        .role_prefix_rdata (prefix_rdata[MSG_W+:MSG_W]),
-        .role_prefix_rempty(prefix_rdata[2*MSG_W+1]),
-        .role_fold         (role2_fold),
-        .role_syndrome_s2  (clu_syndrome_s2),
-        .role_virtual_s2   (xchg_virtual),
-        .role_msg_s2       (role2_msg_s2)
-    );
-
-    // PAIR AND EXCHANGE
-    // With two words a block, the per-word results of the exchange move up a word
-    // when the emit pass leaves word 0 of the role that uses them.
-    wire word_end_s2 = clu_emit_s2 && clu_last_s2 && !clu_word_s2 && cfg_fold2;
-
-    ajk_clu_pair #(
-        .LANES(LANES)
-    ) u_pair (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .pair_cap_a_s1 (clu_collect_s1 && clu_role1_s1 && clu_pair_a_s1),
-        .pair_cap_b_s1 (clu_collect_s1 && clu_role1_s1 && clu_pair_b_s1),
-        .pair_launch_s1(clu_collect_s1 && clu_role1_s1 && clu_last_s1),
-        .pair_word_s1  (clu_word_s1),
-        .pair_v_s1     (role1_v_s1),
-        .pair_valid_x0 (xchg_valid_x0),
-        .pair_word_x0  (xchg_word_x0),
-        .pair_l2_x1    (xchg_l2_x1),
-        .pair_fold1    (role1_fold),
-        .pair_advance  (word_end_s2 && clu_plane0_s2),
-        .pair_parity   (pair_parity),
-        .pair_virtual  (pair_virtual),
-        .pair_msg_a    (pair_msg_a),
-        .pair_msg_b    (pair_msg_b),
-        .pair_busy     (pair_busy)
-    );
-
-    ajk_clu_exchange #(
-        .LANES(LANES)
-    ) u_exchange (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .cfg_lift_m       (cfg_lift_m),
-        .cfg_lane_count   (cfg_lane_count),
-        .cfg_lane_j       (cfg_lane_j),
-        .cfg_fold2        (cfg_fold2),
-        .xchg_start_s1    (clu_pass_end_s1),
-        .xchg_word_off_s1 (clu_word_off_s1),
-        .xchg_group_rot_s1(clu_group_rot_s1),
-        .xchg_lane_rot_s1 (clu_lane_rot_s1),
-        .xchg_fold1       (role1_fold),
-        .xchg_fold2       (role2_fold),
-        .xchg_parity      (pair_parity),
-        .xchg_advance     (word_end_s2 && clu_role2_s2),
-        .xchg_valid_x0    (xchg_valid_x0),
-        .xchg_word_x0     (xchg_word_x0),
-        .xchg_l2_x1       (xchg_l2_x1),
-        .xchg_virtual     (xchg_virtual),
-        .xchg_busy        (xchg_busy)
-    );
-
-    // EMIT OUTPUT
-    wire [MSG_W-1:0] plane0_msg = clu_pair_a_s2 ? pair_msg_a :
-                                  clu_pair_b_s2 ? pair_msg_b :
-                                  role1_msg_s2;
-
+    // EMIT BEAT
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             clu_em_valid     <= 1'b0;
-            clu_em_plane_en  <= 2'b00;
-            clu_em_weight0   <= {WEIGHT_W{1'b0}};
-            clu_em_weight1   <= {WEIGHT_W{1'b0}};
-            clu_em_entry     <= {AJK_ENTRY_W{1'b0}};
+            clu_em_entry     <= {(ENGINES * ENTRY_W) {1'b0}};
             clu_em_post_word <= {AJK_PWORD_W{1'b0}};
             clu_em_group_rot <= {AJK_GROT_W{1'b0}};
             clu_em_lane_rot  <= {AJK_ROT_W{1'b0}};
             clu_em_pass_last <= 1'b0;
         end else begin
-            clu_em_valid <= clu_emit_s2;
+            clu_em_valid     <= clu_emit_s2;
+            clu_em_pass_last <= clu_emit_s2 && clu_pass_last_s2;
             if (clu_emit_s2) begin
-                clu_em_plane_en  <= {clu_plane1_s2, clu_plane0_s2};
-                clu_em_weight0   <= clu_weight0_s2;
-                clu_em_weight1   <= clu_weight1_s2;
-                {clu_em_entry, clu_em_post_word, clu_em_group_rot, clu_em_lane_rot} <= clu_wb_s2;
-                clu_em_pass_last <= clu_pass_last_s2;
-            end else begin
-                clu_em_plane_en  <= 2'b00;
-                clu_em_pass_last <= 1'b0;
+                clu_em_entry <= clu_entry_s2;
+                {clu_em_post_word, clu_em_group_rot, clu_em_lane_rot} <= clu_wb_s2;
             end
         end
     end
 
-    // A plane without a message goes out as zero, old message included. Its edge
-    // entry may never have been written, and its unknown value must not reach the
-    // damping arithmetic of the variable unit in simulation.
-    always @(posedge clk) begin
-        if (clu_emit_s2) begin
-            clu_em_new0 <= clu_plane0_s2 ? plane0_msg : {MSG_W{1'b0}};
-            clu_em_new1 <= clu_plane1_s2 ? role2_msg_s2 : {MSG_W{1'b0}};
-            clu_em_old0 <= clu_plane0_s2 ? clu_old0_s2 : {MSG_W{1'b0}};
-            clu_em_old1 <= clu_plane1_s2 ? clu_old1_s2 : {MSG_W{1'b0}};
-        end
-    end
-
     // DRAIN
-    assign clu_idle = !(clu_beat_s1 || clu_emit_s2 || clu_em_valid || pair_busy || xchg_busy);
+    assign clu_idle = !(clu_beat_s1 || clu_emit_s2 || clu_em_valid) && (&engine_idle);
 
 endmodule

@@ -3,46 +3,46 @@
 module ajk_clu_pair #(
     parameter integer LANES = 121
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // CAPTURE, FOLD STAGE OF THE COLLECT PASS
-    input  wire                  pair_cap_a_s1,    // beat on slot 1a
-    input  wire                  pair_cap_b_s1,    // beat on slot 1b
-    input  wire                  pair_launch_s1,   // last beat of an R1 word
-    input  wire                  pair_word_s1,
-    input  wire [LANES*10-1:0]   pair_v_s1,        // extrinsic inputs of the c1 role
+    input wire                pair_cap_a_s1,   // beat on slot 1a
+    input wire                pair_cap_b_s1,   // beat on slot 1b
+    input wire                pair_launch_s1,  // last beat of an R1 word
+    input wire                pair_word_s1,
+    input wire [LANES*10-1:0] pair_v_s1,       // extrinsic inputs of the c1 role
 
     // EXCHANGE
-    input  wire                  pair_valid_x0,    // R1 word enters the exchange
-    input  wire                  pair_word_x0,
-    input  wire [LANES*10-1:0]   pair_l2_x1,       // L2 of the partner checks, c1 layout
-    input  wire [2*LANES*10-1:0] pair_fold1,       // L1 per word
+    input wire                  pair_valid_x0,  // R1 word enters the exchange
+    input wire                  pair_word_x0,
+    input wire [  LANES*10-1:0] pair_l2_x1,     // L2 of the partner checks, c1 layout
+    input wire [2*LANES*10-1:0] pair_fold1,     // L1 per word
 
     // EMIT
-    input  wire                  pair_advance,     // the emit pass leaves R1 word 0
+    input wire pair_advance,  // the emit pass leaves R1 word 0
 
-    output wire [2*LANES*10-1:0] pair_parity,      // P per word
-    output wire [LANES*10-1:0]   pair_virtual,     // V of the word being emitted
-    output wire [LANES*10-1:0]   pair_msg_a,       // message on slot 1a, same word
-    output wire [LANES*10-1:0]   pair_msg_b,       // message on slot 1b, same word
+    output wire [2*LANES*10-1:0] pair_parity,   // P per word
+    output wire [  LANES*10-1:0] pair_virtual,  // V of the word being emitted
+    output wire [  LANES*10-1:0] pair_msg_a,    // message on slot 1a, same word
+    output wire [  LANES*10-1:0] pair_msg_b,    // message on slot 1b, same word
     output wire                  pair_busy
 );
 
-`include "ajk_defs.vh"
+    `include "ajk_defs.vh"
 
-    localparam integer LLR_W   = AJK_LLR_W;
-    localparam integer MSG_W   = LANES * LLR_W;
-    localparam integer E11_W   = LLR_W + 1;        // va + vb
-    localparam integer PM_W    = E11_W + 1;        // max* over E11 operands
-    localparam integer D_W     = LLR_W + 2;        // vb + L1 + L2
-    localparam integer DM_W    = D_W + 1;          // max* over D operands
+    localparam integer LLR_W = AJK_LLR_W;
+    localparam integer MSG_W = LANES * LLR_W;
+    localparam integer E11_W = LLR_W + 1;  // va + vb
+    localparam integer PM_W = E11_W + 1;  // max* over E11 operands
+    localparam integer D_W = LLR_W + 2;  // vb + L1 + L2
+    localparam integer DM_W = D_W + 1;  // max* over D operands
     localparam integer E11_VEC = LANES * E11_W;
-    localparam integer PM_VEC  = LANES * PM_W;
-    localparam integer D_VEC   = LANES * D_W;
-    localparam integer DM_VEC  = LANES * DM_W;
+    localparam integer PM_VEC = LANES * PM_W;
+    localparam integer D_VEC = LANES * D_W;
+    localparam integer DM_VEC = LANES * DM_W;
 
-    localparam integer            LLR_MIN = -AJK_LLR_MAX;
+    localparam integer LLR_MIN = -AJK_LLR_MAX;
     localparam signed [LLR_W-1:0] LLR_POS = AJK_LLR_MAX[LLR_W-1:0];
     localparam signed [LLR_W-1:0] LLR_NEG = LLR_MIN[LLR_W-1:0];
 
@@ -51,18 +51,18 @@ module ajk_clu_pair #(
     // PAIR INPUTS
     // The parity stage takes its max* operands already negated from these
     // registers, so that it holds one max* and nothing else.
-    reg  [MSG_W-1:0]   pair_va_q [0:1];
-    reg  [MSG_W-1:0]   pair_vb_q [0:1];
-    reg  [E11_VEC-1:0] pair_neg_e11_q;
-    reg  [E11_VEC-1:0] pair_neg_va_q;
-    reg  [E11_VEC-1:0] pair_neg_vb_q;
+    reg [MSG_W-1:0] pair_va_q[0:1];
+    reg [MSG_W-1:0] pair_vb_q[0:1];
+    reg [E11_VEC-1:0] pair_neg_e11_q;
+    reg [E11_VEC-1:0] pair_neg_va_q;
+    reg [E11_VEC-1:0] pair_neg_vb_q;
     wire [E11_VEC-1:0] neg_e11_next;
     wire [E11_VEC-1:0] neg_va_next;
     wire [E11_VEC-1:0] neg_vb_next;
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_e11
-            wire signed [LLR_W-1:0] v  = pair_v_s1[lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] v = pair_v_s1[lane*LLR_W+:LLR_W];
             wire signed [LLR_W-1:0] va = pair_cap_a_s1 ? v : pair_va_q[pair_word_s1][lane*LLR_W+:LLR_W];
             wire signed [LLR_W-1:0] vb = pair_cap_b_s1 ? v : pair_vb_q[pair_word_s1][lane*LLR_W+:LLR_W];
             wire signed [E11_W-1:0] va_ext = {va[LLR_W-1], va};
@@ -89,16 +89,16 @@ module ajk_clu_pair #(
     end
 
     // PARITY, TWO STAGES
-    reg                pair_valid_p1;
-    reg                pair_word_p1;
-    reg                pair_valid_p2;
-    reg                pair_word_p2;
-    reg  [PM_VEC-1:0]  pair_even_p2;               // max*(0, -E11)
-    reg  [PM_VEC-1:0]  pair_odd_p2;                // max*(-vb, -va)
-    reg  [MSG_W-1:0]   pair_parity_q [0:1];
-    wire [PM_VEC-1:0]  even_next;
-    wire [PM_VEC-1:0]  odd_next;
-    wire [MSG_W-1:0]   parity_next;
+    reg               pair_valid_p1;
+    reg               pair_word_p1;
+    reg               pair_valid_p2;
+    reg               pair_word_p2;
+    reg  [PM_VEC-1:0] pair_even_p2;  // max*(0, -E11)
+    reg  [PM_VEC-1:0] pair_odd_p2;  // max*(-vb, -va)
+    reg  [ MSG_W-1:0] pair_parity_q                  [0:1];
+    wire [PM_VEC-1:0] even_next;
+    wire [PM_VEC-1:0] odd_next;
+    wire [ MSG_W-1:0] parity_next;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -120,9 +120,9 @@ module ajk_clu_pair #(
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_parity
-            wire signed [PM_W-1:0]  even;
-            wire signed [PM_W-1:0]  odd;
-            wire signed [PM_W:0]    diff;
+            wire signed [PM_W-1:0] even;
+            wire signed [PM_W-1:0] odd;
+            wire signed [  PM_W:0] diff;
 
             ajk_maxstar #(
                 .WIDTH(E11_W)
@@ -141,15 +141,16 @@ module ajk_clu_pair #(
             );
 
             assign even_next[lane*PM_W+:PM_W] = even;
-            assign odd_next[lane*PM_W+:PM_W]  = odd;
+            assign odd_next[lane*PM_W+:PM_W] = odd;
 
             assign diff = {pair_even_p2[lane*PM_W+PM_W-1], pair_even_p2[lane*PM_W+:PM_W]} -
                           {pair_odd_p2[lane*PM_W+PM_W-1], pair_odd_p2[lane*PM_W+:PM_W]};
 
-            assign parity_next[lane*LLR_W+:LLR_W] = (diff > $signed({{(PM_W - LLR_W + 1) {1'b0}}, LLR_POS})) ?
-                                                    LLR_POS :
-                                                    (diff < $signed({{(PM_W - LLR_W + 1) {1'b1}}, LLR_NEG})) ?
-                                                    LLR_NEG : diff[LLR_W-1:0];
+            assign parity_next[lane*LLR_W+:LLR_W] = (diff > $signed(
+                {{(PM_W - LLR_W + 1) {1'b0}}, LLR_POS}
+            )) ? LLR_POS : (diff < $signed(
+                {{(PM_W - LLR_W + 1) {1'b1}}, LLR_NEG}
+            )) ? LLR_NEG : diff[LLR_W-1:0];
         end
     endgenerate
 
@@ -176,37 +177,37 @@ module ajk_clu_pair #(
     reg                pair_word_x3;
     reg  [E11_VEC-1:0] pair_vbl1_x1;
     reg  [E11_VEC-1:0] pair_val1_x1;
-    reg  [D_VEC-1:0]   pair_neg_w_x2;
-    reg  [D_VEC-1:0]   pair_neg_d01_x2;
-    reg  [D_VEC-1:0]   pair_neg_d10_x2;
-    reg  [D_VEC-1:0]   pair_neg_va_x2;
-    reg  [D_VEC-1:0]   pair_neg_vb_x2;
-    reg  [MSG_W-1:0]   pair_l2_x2;
-    reg  [DM_VEC-1:0]  pair_a_even_x3;
-    reg  [DM_VEC-1:0]  pair_a_odd_x3;
-    reg  [DM_VEC-1:0]  pair_b_even_x3;
-    reg  [DM_VEC-1:0]  pair_b_odd_x3;
-    reg  [MSG_W-1:0]   pair_virtual_cur;
-    reg  [MSG_W-1:0]   pair_virtual_next;
-    reg  [MSG_W-1:0]   pair_msg_a_cur;
-    reg  [MSG_W-1:0]   pair_msg_a_next;
-    reg  [MSG_W-1:0]   pair_msg_b_cur;
-    reg  [MSG_W-1:0]   pair_msg_b_next;
+    reg  [  D_VEC-1:0] pair_neg_w_x2;
+    reg  [  D_VEC-1:0] pair_neg_d01_x2;
+    reg  [  D_VEC-1:0] pair_neg_d10_x2;
+    reg  [  D_VEC-1:0] pair_neg_va_x2;
+    reg  [  D_VEC-1:0] pair_neg_vb_x2;
+    reg  [  MSG_W-1:0] pair_l2_x2;
+    reg  [ DM_VEC-1:0] pair_a_even_x3;
+    reg  [ DM_VEC-1:0] pair_a_odd_x3;
+    reg  [ DM_VEC-1:0] pair_b_even_x3;
+    reg  [ DM_VEC-1:0] pair_b_odd_x3;
+    reg  [  MSG_W-1:0] pair_virtual_cur;
+    reg  [  MSG_W-1:0] pair_virtual_next;
+    reg  [  MSG_W-1:0] pair_msg_a_cur;
+    reg  [  MSG_W-1:0] pair_msg_a_next;
+    reg  [  MSG_W-1:0] pair_msg_b_cur;
+    reg  [  MSG_W-1:0] pair_msg_b_next;
 
     wire [E11_VEC-1:0] vbl1_next;
     wire [E11_VEC-1:0] val1_next;
-    wire [D_VEC-1:0]   neg_w_next;
-    wire [D_VEC-1:0]   neg_d01_next;
-    wire [D_VEC-1:0]   neg_d10_next;
-    wire [D_VEC-1:0]   neg_va_x2_next;
-    wire [D_VEC-1:0]   neg_vb_x2_next;
-    wire [MSG_W-1:0]   virtual_next;
-    wire [DM_VEC-1:0]  a_even_next;
-    wire [DM_VEC-1:0]  a_odd_next;
-    wire [DM_VEC-1:0]  b_even_next;
-    wire [DM_VEC-1:0]  b_odd_next;
-    wire [MSG_W-1:0]   msg_a_next;
-    wire [MSG_W-1:0]   msg_b_next;
+    wire [  D_VEC-1:0] neg_w_next;
+    wire [  D_VEC-1:0] neg_d01_next;
+    wire [  D_VEC-1:0] neg_d10_next;
+    wire [  D_VEC-1:0] neg_va_x2_next;
+    wire [  D_VEC-1:0] neg_vb_x2_next;
+    wire [  MSG_W-1:0] virtual_next;
+    wire [ DM_VEC-1:0] a_even_next;
+    wire [ DM_VEC-1:0] a_odd_next;
+    wire [ DM_VEC-1:0] b_even_next;
+    wire [ DM_VEC-1:0] b_odd_next;
+    wire [  MSG_W-1:0] msg_a_next;
+    wire [  MSG_W-1:0] msg_b_next;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -243,16 +244,20 @@ module ajk_clu_pair #(
             assign val1_next[lane*E11_W+:E11_W] = {va_x0[LLR_W-1], va_x0} + {l1_x0[LLR_W-1], l1_x0};
 
             // x1: the negated max* operands
-            wire signed [LLR_W-1:0] l1_x1   = pair_fold1[pair_word_x1*MSG_W+lane*LLR_W+:LLR_W];
-            wire signed [LLR_W-1:0] l2_x1   = pair_l2_x1[lane*LLR_W+:LLR_W];
-            wire signed [LLR_W-1:0] va_x1   = pair_va_q[pair_word_x1][lane*LLR_W+:LLR_W];
-            wire signed [LLR_W-1:0] vb_x1   = pair_vb_q[pair_word_x1][lane*LLR_W+:LLR_W];
-            wire signed [D_W-1:0]   l1_ext  = {{2{l1_x1[LLR_W-1]}}, l1_x1};
-            wire signed [D_W-1:0]   l2_ext  = {{2{l2_x1[LLR_W-1]}}, l2_x1};
-            wire signed [D_W-1:0]   vbl1_x1 = {pair_vbl1_x1[lane*E11_W+E11_W-1], pair_vbl1_x1[lane*E11_W+:E11_W]};
-            wire signed [D_W-1:0]   val1_x1 = {pair_val1_x1[lane*E11_W+E11_W-1], pair_val1_x1[lane*E11_W+:E11_W]};
+            wire signed [LLR_W-1:0] l1_x1 = pair_fold1[pair_word_x1*MSG_W+lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] l2_x1 = pair_l2_x1[lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] va_x1 = pair_va_q[pair_word_x1][lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] vb_x1 = pair_vb_q[pair_word_x1][lane*LLR_W+:LLR_W];
+            wire signed [D_W-1:0] l1_ext = {{2{l1_x1[LLR_W-1]}}, l1_x1};
+            wire signed [D_W-1:0] l2_ext = {{2{l2_x1[LLR_W-1]}}, l2_x1};
+            wire signed [D_W-1:0] vbl1_x1 = {
+                pair_vbl1_x1[lane*E11_W+E11_W-1], pair_vbl1_x1[lane*E11_W+:E11_W]
+            };
+            wire signed [D_W-1:0] val1_x1 = {
+                pair_val1_x1[lane*E11_W+E11_W-1], pair_val1_x1[lane*E11_W+:E11_W]
+            };
 
-            assign neg_w_next[lane*D_W+:D_W]   = -l1_ext - l2_ext;
+            assign neg_w_next[lane*D_W+:D_W] = -l1_ext - l2_ext;
             assign neg_d01_next[lane*D_W+:D_W] = -vbl1_x1 - l2_ext;
             assign neg_d10_next[lane*D_W+:D_W] = -val1_x1 - l2_ext;
             assign neg_va_x2_next[lane*D_W+:D_W] = -{{2{va_x1[LLR_W-1]}}, va_x1};
@@ -260,21 +265,23 @@ module ajk_clu_pair #(
 
             // x2: V and the four max* terms
             wire signed [LLR_W-1:0] parity_x2 = pair_parity_q[pair_word_x2][lane*LLR_W+:LLR_W];
-            wire signed [LLR_W-1:0] l2_x2     = pair_l2_x2[lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] l2_x2 = pair_l2_x2[lane*LLR_W+:LLR_W];
             wire signed [E11_W-1:0] v_sum     = {parity_x2[LLR_W-1], parity_x2} + {l2_x2[LLR_W-1], l2_x2};
-            wire signed [D_W-1:0]   neg_w     = pair_neg_w_x2[lane*D_W+:D_W];
-            wire signed [D_W-1:0]   neg_va    = pair_neg_va_x2[lane*D_W+:D_W];
-            wire signed [D_W-1:0]   neg_vb    = pair_neg_vb_x2[lane*D_W+:D_W];
-            wire signed [D_W-1:0]   neg_d01   = pair_neg_d01_x2[lane*D_W+:D_W];
-            wire signed [D_W-1:0]   neg_d10   = pair_neg_d10_x2[lane*D_W+:D_W];
-            wire signed [DM_W-1:0]  a_even;
-            wire signed [DM_W-1:0]  a_odd;
-            wire signed [DM_W-1:0]  b_even;
-            wire signed [DM_W-1:0]  b_odd;
+            wire signed [D_W-1:0] neg_w = pair_neg_w_x2[lane*D_W+:D_W];
+            wire signed [D_W-1:0] neg_va = pair_neg_va_x2[lane*D_W+:D_W];
+            wire signed [D_W-1:0] neg_vb = pair_neg_vb_x2[lane*D_W+:D_W];
+            wire signed [D_W-1:0] neg_d01 = pair_neg_d01_x2[lane*D_W+:D_W];
+            wire signed [D_W-1:0] neg_d10 = pair_neg_d10_x2[lane*D_W+:D_W];
+            wire signed [DM_W-1:0] a_even;
+            wire signed [DM_W-1:0] a_odd;
+            wire signed [DM_W-1:0] b_even;
+            wire signed [DM_W-1:0] b_odd;
 
-            assign virtual_next[lane*LLR_W+:LLR_W] = (v_sum > $signed({1'b0, LLR_POS})) ? LLR_POS :
-                                                     (v_sum < $signed({1'b1, LLR_NEG})) ? LLR_NEG :
-                                                     v_sum[LLR_W-1:0];
+            assign virtual_next[lane*LLR_W+:LLR_W] = (v_sum > $signed(
+                {1'b0, LLR_POS}
+            )) ? LLR_POS : (v_sum < $signed(
+                {1'b1, LLR_NEG}
+            )) ? LLR_NEG : v_sum[LLR_W-1:0];
 
             ajk_maxstar #(
                 .WIDTH(D_W)
@@ -319,14 +326,16 @@ module ajk_clu_pair #(
             wire signed [DM_W:0] b_diff = {pair_b_even_x3[lane*DM_W+DM_W-1], pair_b_even_x3[lane*DM_W+:DM_W]} -
                                           {pair_b_odd_x3[lane*DM_W+DM_W-1], pair_b_odd_x3[lane*DM_W+:DM_W]};
 
-            assign msg_a_next[lane*LLR_W+:LLR_W] = (a_diff > $signed({{(DM_W - LLR_W + 1) {1'b0}}, LLR_POS})) ?
-                                                   LLR_POS :
-                                                   (a_diff < $signed({{(DM_W - LLR_W + 1) {1'b1}}, LLR_NEG})) ?
-                                                   LLR_NEG : a_diff[LLR_W-1:0];
-            assign msg_b_next[lane*LLR_W+:LLR_W] = (b_diff > $signed({{(DM_W - LLR_W + 1) {1'b0}}, LLR_POS})) ?
-                                                   LLR_POS :
-                                                   (b_diff < $signed({{(DM_W - LLR_W + 1) {1'b1}}, LLR_NEG})) ?
-                                                   LLR_NEG : b_diff[LLR_W-1:0];
+            assign msg_a_next[lane*LLR_W+:LLR_W] = (a_diff > $signed(
+                {{(DM_W - LLR_W + 1) {1'b0}}, LLR_POS}
+            )) ? LLR_POS : (a_diff < $signed(
+                {{(DM_W - LLR_W + 1) {1'b1}}, LLR_NEG}
+            )) ? LLR_NEG : a_diff[LLR_W-1:0];
+            assign msg_b_next[lane*LLR_W+:LLR_W] = (b_diff > $signed(
+                {{(DM_W - LLR_W + 1) {1'b0}}, LLR_POS}
+            )) ? LLR_POS : (b_diff < $signed(
+                {{(DM_W - LLR_W + 1) {1'b1}}, LLR_NEG}
+            )) ? LLR_NEG : b_diff[LLR_W-1:0];
         end
     endgenerate
 
@@ -378,10 +387,10 @@ module ajk_clu_pair #(
     end
 
     // OUTPUTS
-    assign pair_parity  = {pair_parity_q[1], pair_parity_q[0]};
+    assign pair_parity = {pair_parity_q[1], pair_parity_q[0]};
     assign pair_virtual = pair_virtual_cur;
-    assign pair_msg_a   = pair_msg_a_cur;
-    assign pair_msg_b   = pair_msg_b_cur;
+    assign pair_msg_a = pair_msg_a_cur;
+    assign pair_msg_b = pair_msg_b_cur;
     assign pair_busy    = pair_valid_p1 || pair_valid_p2 || pair_valid_x1 || pair_valid_x2 ||
                           pair_valid_x3;
 

@@ -3,44 +3,44 @@
 module ajk_clu_role #(
     parameter integer LANES = 121
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // ARRIVAL STAGE
-    input  wire                    role_load_in,    // a collect or emit beat arrives
-    input  wire [LANES*17-1:0]     role_post_in,
-    input  wire [LANES*10-1:0]     role_old_in,
+    input wire                role_load_in,  // a collect or emit beat arrives
+    input wire [LANES*17-1:0] role_post_in,
+    input wire [LANES*10-1:0] role_old_in,
 
     // FOLD STAGE
-    input  wire                    role_active_s1,  // the beat carries this role
-    input  wire                    role_collect_s1,
-    input  wire                    role_first_s1,
-    input  wire                    role_last_s1,
-    input  wire                    role_rem_s1,     // the slot is a rem slot of this role
-    input  wire                    role_word_s1,
-    input  wire [LANES-1:0]        role_syndrome_s1,
-    output wire [LANES*10-1:0]     role_v_s1,
-    output wire [LANES*10-1:0]     role_prefix_wdata,
-    output wire                    role_prefix_wempty,
-    input  wire [LANES*10-1:0]     role_prefix_rdata,
-    input  wire                    role_prefix_rempty,
-    output wire [2*LANES*10-1:0]   role_fold,       // signed fold over the rem slots, per word
+    input  wire                  role_active_s1,      // the beat carries this role
+    input  wire                  role_collect_s1,
+    input  wire                  role_first_s1,
+    input  wire                  role_last_s1,
+    input  wire                  role_rem_s1,         // the slot is a rem slot of this role
+    input  wire                  role_word_s1,
+    input  wire [     LANES-1:0] role_syndrome_s1,
+    output wire [  LANES*10-1:0] role_v_s1,
+    output wire [  LANES*10-1:0] role_prefix_wdata,
+    output wire                  role_prefix_wempty,
+    input  wire [  LANES*10-1:0] role_prefix_rdata,
+    input  wire                  role_prefix_rempty,
+    output wire [2*LANES*10-1:0] role_fold,           // signed fold over the rem slots, per word
 
     // MESSAGE STAGE
-    input  wire [LANES-1:0]        role_syndrome_s2,
-    input  wire [LANES*10-1:0]     role_virtual_s2, // V or X of the beat's word
-    output wire [LANES*10-1:0]     role_msg_s2
+    input  wire [   LANES-1:0] role_syndrome_s2,
+    input  wire [LANES*10-1:0] role_virtual_s2,   // V or X of the beat's word
+    output wire [LANES*10-1:0] role_msg_s2
 );
 
-`include "ajk_defs.vh"
+    `include "ajk_defs.vh"
 
-    localparam integer LLR_W  = AJK_LLR_W;
+    localparam integer LLR_W = AJK_LLR_W;
     localparam integer POST_W = AJK_POST_W;
-    localparam integer MSG_W  = LANES * LLR_W;
+    localparam integer MSG_W = LANES * LLR_W;
 
-    localparam integer            LLR_MIN = -AJK_LLR_MAX;
-    localparam signed [POST_W:0]  EXT_MAX = AJK_LLR_MAX[POST_W:0];
-    localparam signed [POST_W:0]  EXT_MIN = LLR_MIN[POST_W:0];
+    localparam integer LLR_MIN = -AJK_LLR_MAX;
+    localparam signed [POST_W:0] EXT_MAX = AJK_LLR_MAX[POST_W:0];
+    localparam signed [POST_W:0] EXT_MIN = LLR_MIN[POST_W:0];
     localparam signed [LLR_W-1:0] LLR_POS = AJK_LLR_MAX[LLR_W-1:0];
     localparam signed [LLR_W-1:0] LLR_NEG = LLR_MIN[LLR_W-1:0];
 
@@ -53,7 +53,7 @@ module ajk_clu_role #(
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_ext
             wire signed [POST_W-1:0] post = role_post_in[lane*POST_W+:POST_W];
-            wire signed [LLR_W-1:0]  old  = role_old_in[lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] old = role_old_in[lane*LLR_W+:LLR_W];
             wire signed [POST_W:0]   diff = {post[POST_W-1], post} -
                                             {{(POST_W - LLR_W + 1) {old[LLR_W-1]}}, old};
 
@@ -77,8 +77,8 @@ module ajk_clu_role #(
     // reuses the register for the unsigned suffix fold.
     reg  [MSG_W-1:0] role_fold_q;
     reg              role_fold_empty_q;
-    reg  [MSG_W-1:0] role_word_fold_q [0:1];
-    wire             fold_empty_in  = role_first_s1 || role_fold_empty_q;
+    reg  [MSG_W-1:0] role_word_fold_q                                   [0:1];
+    wire             fold_empty_in = role_first_s1 || role_fold_empty_q;
     wire             fold_empty_next = fold_empty_in && !role_rem_s1;
     wire [MSG_W-1:0] fold_next;
     wire [MSG_W-1:0] fold_final;
@@ -86,8 +86,8 @@ module ajk_clu_role #(
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_fold
-            wire signed [LLR_W-1:0] v      = role_v_q[lane*LLR_W+:LLR_W];
-            wire signed [LLR_W-1:0] acc    = role_fold_q[lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] v = role_v_q[lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] acc = role_fold_q[lane*LLR_W+:LLR_W];
             wire signed [LLR_W-1:0] prefix = role_prefix_rdata[lane*LLR_W+:LLR_W];
             wire                    negate = role_syndrome_s1[lane];
             wire signed [LLR_W-1:0] step;
@@ -102,7 +102,7 @@ module ajk_clu_role #(
             );
 
             assign start = (role_collect_s1 && negate) ? -v : v;
-            assign next  = fold_empty_in ? start : step;
+            assign next = fold_empty_in ? start : step;
             assign fold_next[lane*LLR_W+:LLR_W] = next;
             assign fold_final[lane*LLR_W+:LLR_W] = fold_empty_next ? (negate ? LLR_NEG : LLR_POS) :
                                                    role_rem_s1 ? next : acc;
@@ -142,8 +142,8 @@ module ajk_clu_role #(
     assign role_fold          = {role_word_fold_q[1], role_word_fold_q[0]};
 
     // MESSAGE
-    reg  [MSG_W-1:0] role_fb_q;
-    reg              role_fb_empty_q;
+    reg [MSG_W-1:0] role_fb_q;
+    reg             role_fb_empty_q;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -161,8 +161,8 @@ module ajk_clu_role #(
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_msg
-            wire signed [LLR_W-1:0] fb      = role_fb_q[lane*LLR_W+:LLR_W];
-            wire signed [LLR_W-1:0] virt    = role_virtual_s2[lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] fb = role_fb_q[lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] virt = role_virtual_s2[lane*LLR_W+:LLR_W];
             wire signed [LLR_W-1:0] combined;
 
             ajk_boxplus u_final (

@@ -5,17 +5,17 @@ module ajk_shift #(
     parameter integer WIDTH   = 17,
     parameter integer INVERSE = 0
 ) (
-    input  wire [LANES*WIDTH-1:0] shift_in,
-    input  wire [6:0]             shift_group,    // group rotation in lanes, a multiple of m below N
-    input  wire [3:0]             shift_lane,     // lane rotation, below m
-    input  wire [3:0]             cfg_lift_m,
-    input  wire [6:0]             cfg_lane_count, // N = G * m
-    input  wire [LANES*4-1:0]     cfg_lane_j,     // position of each lane within its group
+    input wire [LANES*WIDTH-1:0] shift_in,
+    input wire [6:0] shift_group,  // group rotation in lanes, a multiple of m below N
+    input wire [3:0] shift_lane,  // lane rotation, below m
+    input wire [3:0] cfg_lift_m,
+    input wire [6:0] cfg_lane_count,  // N = G * m
+    input wire [LANES*4-1:0] cfg_lane_j,  // position of each lane within its group
     output wire [LANES*WIDTH-1:0] shift_out
 );
 
     localparam integer GROUP_STAGES = 7;
-    localparam integer LANE_STAGES  = 4;
+    localparam integer LANE_STAGES = 4;
 
     // AMOUNTS
     wire [6:0] group_amount;
@@ -33,8 +33,14 @@ module ajk_shift #(
         end
     endgenerate
 
-    assign group_wrap = cfg_lane_count - group_amount;
-    assign lane_wrap  = cfg_lift_m - lane_amount;
+    // Room left before the wrap, negative when the amount passes it. A lane goes
+    // down while its position is below the room, which is j + b < m without an
+    // adder in every lane.
+    wire [7:0] group_room = {1'b0, cfg_lane_count} - {1'b0, group_amount};
+    wire [4:0] lane_room = {1'b0, cfg_lift_m} - {1'b0, lane_amount};
+
+    assign group_wrap = group_room[6:0];
+    assign lane_wrap  = lane_room[3:0];
 
     // LANE LEVEL
     wire [LANES*WIDTH-1:0] lane_down [0:LANE_STAGES];
@@ -55,16 +61,16 @@ module ajk_shift #(
         end
 
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_select
-            wire [4:0] lane_reach = {1'b0, cfg_lane_j[lane*4 +: 4]} + {1'b0, lane_amount};
-            assign lane_rotated[lane*WIDTH +: WIDTH] = (lane_reach < {1'b0, cfg_lift_m}) ?
+            wire lane_down_sel = !lane_room[4] && ({1'b0, cfg_lane_j[lane*4+:4]} < lane_room);
+            assign lane_rotated[lane*WIDTH +: WIDTH] = lane_down_sel ?
                 lane_down[LANE_STAGES][lane*WIDTH +: WIDTH] :
                 lane_up[LANE_STAGES][lane*WIDTH +: WIDTH];
         end
     endgenerate
 
     // GROUP LEVEL
-    wire [LANES*WIDTH-1:0] group_down [0:GROUP_STAGES];
-    wire [LANES*WIDTH-1:0] group_up   [0:GROUP_STAGES];
+    wire [LANES*WIDTH-1:0] group_down[0:GROUP_STAGES];
+    wire [LANES*WIDTH-1:0] group_up  [0:GROUP_STAGES];
 
     assign group_down[0] = lane_rotated;
     assign group_up[0]   = lane_rotated;
@@ -78,10 +84,10 @@ module ajk_shift #(
         end
 
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_group_select
-            wire [7:0] group_reach = lane + {1'b0, group_amount};
-            wire       lane_used   = (lane < cfg_lane_count);
+            wire group_down_sel = !group_room[7] && (lane < group_room);
+            wire lane_used = (lane < cfg_lane_count);
             assign shift_out[lane*WIDTH +: WIDTH] = !lane_used ? {WIDTH{1'b0}} :
-                (group_reach < {1'b0, cfg_lane_count}) ?
+                group_down_sel ?
                 group_down[GROUP_STAGES][lane*WIDTH +: WIDTH] :
                 group_up[GROUP_STAGES][lane*WIDTH +: WIDTH];
         end
