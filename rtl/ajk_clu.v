@@ -208,6 +208,8 @@ module ajk_clu #(
     wire [ENGINES-1:0] engine_em_valid;
     /* verilator lint_on UNUSEDSIGNAL */
     wire [ENGINES-1:0] engine_idle;
+    wire [ENGINES-1:0] engine_collect_in = {ENGINES{collect_in}} & engine_en_in;
+    wire [ENGINES-1:0] engine_emit_in = {ENGINES{emit_in}} & engine_en_in;
 
     generate
         for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_engine
@@ -234,8 +236,8 @@ module ajk_clu #(
                 .clu_type_inv_group_rot  (clu_type_inv_group_rot),
                 .clu_type_inv_group_carry(clu_type_inv_group_carry),
                 .clu_type_inv_lane_rot   (clu_type_inv_lane_rot),
-                .engine_collect_in       (collect_in && engine_en_in[engine]),
-                .engine_emit_in          (emit_in && engine_en_in[engine]),
+                .engine_collect_in       (engine_collect_in[engine]),
+                .engine_emit_in          (engine_emit_in[engine]),
                 .engine_type_in          (engine_type_in[engine*TYPE_W+:TYPE_W]),
                 .engine_side_in          (side_in),
                 .engine_slot_in          (slot_in),
