@@ -10,6 +10,9 @@ CLU_SEED_ALTERNATE    := 2
 CLU_SEED_RANDOM_STATE := 3
 CLU_RUNS := nominal:$(CLU_SEED_NOMINAL) alternate:$(CLU_SEED_ALTERNATE) random_state:$(CLU_SEED_RANDOM_STATE)
 
+# Every run repeats for each engine count (make test-clu CLU_ENGINE_COUNTS=3 for one).
+CLU_ENGINE_COUNTS ?= 1 3 4
+
 CLU_SIM = $(SIM) -f $(CLU_DIR)/clu.f $(CLU_MODEL_C) --top tb_clu
 
 .PHONY: test-clu
@@ -19,18 +22,21 @@ test: test-clu
 test-clu:
 	@mkdir -p $(CLU_BUILD)
 	@passed=0; failed=0; \
+	for engines in $(CLU_ENGINE_COUNTS); do \
 	for run in $(CLU_RUNS); do \
-	  name=$${run%%:*}; seed=$${run##*:}; log=$(CLU_BUILD)/$$name.log; \
+	  name=$${run%%:*}; seed=$${run##*:}; log=$(CLU_BUILD)/$${name}_e$$engines.log; \
 	  extra=""; \
 	  if [ "$$name" = random_state ]; then extra="$(call SIM_RANDOM_STATE,$$seed,ajk_clu)"; fi; \
-	  $(CLU_SIM) --seed $$seed +seed=$$seed $$extra > $$log 2>&1; status=$$?; \
+	  $(CLU_SIM) --seed $$seed +seed=$$seed $(call SIM_PARAM,CLU_ENGINES=$$engines) $$extra > $$log 2>&1; \
+	  status=$$?; \
 	  run_passed=$$(grep -c '^PASS ' $$log); run_failed=$$(grep -c '^FAIL ' $$log); \
 	  passed=$$((passed + run_passed)); failed=$$((failed + run_failed)); \
-	  grep -h '^FAIL ' $$log | sed "s/^/$$name: /"; \
+	  grep -h '^FAIL ' $$log | sed "s/^/$$name, $$engines engines: /"; \
 	  if [ $$status -ne 0 ] || ! grep -q '^[0-9]* passed, [0-9]* failed$$' $$log; then \
-	    echo "$$name: run ended with status $$status or without its summary, see $$log"; \
+	    echo "$$name, $$engines engines: run ended with status $$status or without its summary, see $$log"; \
 	    failed=$$((failed + 1)); \
 	  fi; \
+	done; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
