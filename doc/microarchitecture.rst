@@ -248,6 +248,82 @@ swap or layer end sees the state after the pulse. No pulse comes while a beat
 is in the variable unit's last two stages, pulses are at least two cycles
 apart, and ``seq_bank`` never changes while a beat is in flight.
 
+Cluster unit
+------------
+
+``ajk_clu`` decodes every read beat, takes the cluster pass c from the tag
+and looks up the enable, type and entry base of each engine in the pass
+table. It hands the beat to ``CLU_ENGINES`` instances of
+``ajk_clu_engine``, and an engine that the pass does not enable takes no
+beat. Each engine holds the c1 and c2 roles of its type (``ajk_clu_role``),
+its own prefix memory of 32 entries, the exchange (``ajk_clu_exchange``) and
+the pair logic (``ajk_clu_pair``), and it drives its own two planes of the
+emit beat. The unit places the planes side by side and drives the fields
+that all engines share.
+
+A beat takes three cycles from ``msg_beat_valid`` to ``clu_em_valid``,
+whatever the number of engines:
+
+=========  ==================================================================
+stage      work
+=========  ==================================================================
+arrival    beat decode, pass table, type fields, v = Λ − μold, prefix read
+           ahead
+``_s1``    forward fold and prefix write (collect), backward fold against the
+           prefix (emit)
+``_s2``    last ⊞ with the virtual input, choice of the pair message
+emit       ``clu_em_*`` registers
+=========  ==================================================================
+
+We register the values that the exchange derives from the configuration,
+so that no shifter amount is computed in the datapath. The configuration is
+static while a job is in the core, and a commit takes hundreds of cycles
+before a job can start, so these registers are one cycle late without
+effect. A beat must not arrive in the cycle after the configuration changes.
+
+==============================  ==========================================
+register                        value
+==============================  ==========================================
+``clu_type_same_row``           R1 = R2, per type
+``clu_type_group_carry``        (q·m + m) mod N, the group rotation of the
+                                word that wraps, per type
+``clu_type_inv_group_rot``      (N − q·m) mod N, per type
+``clu_type_inv_group_carry``    (N − carry) mod N, per type
+``clu_type_inv_lane_rot``       (m − b) mod m, per type
+``clu_lift_m_q`` and others     copies of m, N, the lane positions and S in
+                                every engine, for its two shifters
+==============================  ==========================================
+
+The back shift of X to the c2 checks runs on a forward shifter with the
+undone rotations above, which is the same function as the inverse shifter
+without its subtractions.
+
+The prefix memory is read one beat ahead, so that the backward fold starts
+from a register and not from the memory output. The cycle after the last
+collect write reads the entry of the first emit beat. Every emit beat, on
+arrival, reads the entry of the beat after it: the next lower slot, or the
+highest slot of the next word, which the engine keeps from the collect
+pass. The data waits in a register of 2·L·10 + 2 bits until its beat is in
+``_s1``, so emit beats may have gaps between them. The emit gap
+(``AJK_CLU_EMIT_GAP``) is unchanged.
+
+Engine 0 writes back to the tag's entry. Engine e ≥ 1 takes the base of its
+pass plus 8·w + k. Plane 2e carries ``W_PAIR`` of the engine's type on a pair
+slot and ``W_REM`` otherwise, and plane 2e + 1 carries ``W_REM``.
+
+An engine loads its plane registers in every cycle, with 0 wherever it has
+no message. A plane without a message therefore goes out with enable, new
+message, old message and weight all 0, on an idle engine and on an enabled
+one alike, and never shows stale data or the μold of an unwritten entry.
+
+The bound checker asserts that the engines enabled in a pass take every
+beat of it and emit in the same cycles, that no engine emits a plane outside
+a pass that enables it, that the pass table gives engine 0 the tag's entry,
+and that the read-ahead register holds the prefix of the beat that uses it.
+The unit testbench (``make test-clu``) compares every engine's planes with
+the reference model's pass of its own type, for 1, 3 and 4 engines
+(``CLU_ENGINE_COUNTS``).
+
 Sequencer and variable unit
 ---------------------------
 
