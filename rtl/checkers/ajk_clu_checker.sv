@@ -8,7 +8,12 @@ module ajk_clu_checker #(
     input logic rst_n,
 
     // PORTS
+    input logic [                       3:0] cfg_lift_m,
+    input logic [                       6:0] cfg_lane_count,
+    input logic [               LANES*4-1:0] cfg_lane_j,
     input logic                              cfg_fold2,
+    input logic [                     111:0] cfg_type_xchg_group_rot,
+    input logic [                      63:0] cfg_type_xchg_lane_rot,
     input logic [                      31:0] cfg_type_row1,
     input logic [                      31:0] cfg_type_row2,
     input logic [        16*CLU_ENGINES-1:0] cfg_cpass_engine_en,
@@ -206,6 +211,25 @@ module ajk_clu_checker #(
             "clu: emit beat without a complete collect pass, before the emit gap, or out of order"
         );
 
+    // CONFIGURATION
+    // The unit registers values derived from the configuration and copies of
+    // the lift for its shifters, so the configuration must have been stable
+    // for a cycle whenever a beat is inside.
+    a_cfg_static :
+    assert property (@(posedge clk) disable iff (!rst_n) collect || emit || !clu_idle |-> $stable(
+        {
+            cfg_lift_m,
+            cfg_lane_count,
+            cfg_lane_j,
+            cfg_fold2,
+            cfg_type_row1,
+            cfg_type_row2,
+            cfg_type_xchg_group_rot,
+            cfg_type_xchg_lane_rot
+        }
+    ))
+    else $error("clu: configuration changed while a cluster beat was inside the unit");
+
     // PASS TABLE
     a_pass_has_engine :
     assert property (@(posedge clk) disable iff (!rst_n) collect || emit |-> pass_engines[0])
@@ -393,26 +417,31 @@ bind ajk_clu ajk_clu_checker #(
     .LANES      (LANES),
     .CLU_ENGINES(CLU_ENGINES)
 ) u_ajk_clu_checker (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .cfg_fold2          (cfg_fold2),
-    .cfg_type_row1      (cfg_type_row1),
-    .cfg_type_row2      (cfg_type_row2),
-    .cfg_cpass_engine_en(cfg_cpass_engine_en),
-    .cfg_cpass_type     (cfg_cpass_type),
-    .cfg_cpass_entry    (cfg_cpass_entry),
-    .msg_beat_valid     (msg_beat_valid),
-    .msg_beat_tag       (msg_beat_tag),
-    .clu_em_valid       (clu_em_valid),
-    .clu_em_new         (clu_em_new),
-    .clu_em_old         (clu_em_old),
-    .clu_em_plane_en    (clu_em_plane_en),
-    .clu_em_weight      (clu_em_weight),
-    .clu_em_pass_last   (clu_em_pass_last),
-    .clu_idle           (clu_idle),
-    .engine_collect_in  (engine_collect_in),
-    .engine_emit_in     (engine_emit_in),
-    .engine_em_valid    (engine_em_valid)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .cfg_lift_m             (cfg_lift_m),
+    .cfg_lane_count         (cfg_lane_count),
+    .cfg_lane_j             (cfg_lane_j),
+    .cfg_fold2              (cfg_fold2),
+    .cfg_type_xchg_group_rot(cfg_type_xchg_group_rot),
+    .cfg_type_xchg_lane_rot (cfg_type_xchg_lane_rot),
+    .cfg_type_row1          (cfg_type_row1),
+    .cfg_type_row2          (cfg_type_row2),
+    .cfg_cpass_engine_en    (cfg_cpass_engine_en),
+    .cfg_cpass_type         (cfg_cpass_type),
+    .cfg_cpass_entry        (cfg_cpass_entry),
+    .msg_beat_valid         (msg_beat_valid),
+    .msg_beat_tag           (msg_beat_tag),
+    .clu_em_valid           (clu_em_valid),
+    .clu_em_new             (clu_em_new),
+    .clu_em_old             (clu_em_old),
+    .clu_em_plane_en        (clu_em_plane_en),
+    .clu_em_weight          (clu_em_weight),
+    .clu_em_pass_last       (clu_em_pass_last),
+    .clu_idle               (clu_idle),
+    .engine_collect_in      (engine_collect_in),
+    .engine_emit_in         (engine_emit_in),
+    .engine_em_valid        (engine_em_valid)
 );
 
 bind ajk_clu_engine ajk_clu_engine_checker u_ajk_clu_engine_checker (
