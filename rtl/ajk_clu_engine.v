@@ -215,13 +215,14 @@ module ajk_clu_engine #(
     // waits in a register, so the backward fold starts from a flop and not from
     // the memory. The emit gap keeps reads and writes apart.
     reg [SLOT_W-1:0] clu_last_slot_q[0:1];  // last slot of each side in the collect pass
+    reg clu_pass_same_row_q;  // kept from the collect pass, off the memory address path
     reg clu_pass_end_s2;
     reg clu_prefix_read_q;
     reg [PREFIX_W-1:0] clu_prefix_hold;
 
     wire next_in_word = (slot_in != {SLOT_W{1'b0}});
     wire next_word_one = !word_in && clu_fold2_q;
-    wire next_side_two = !side_in && !same_row_in;
+    wire next_side_two = !side_in && !clu_pass_same_row_q;
     wire emit_next = emit_in && (next_in_word || next_word_one || next_side_two);
     wire [PREFIX_AW-1:0] emit_next_addr = next_in_word  ? {side_in, word_in, slot_in - 1'b1} :
                                           next_word_one ? {side_in, 1'b1, clu_last_slot_q[side_in]} :
@@ -257,6 +258,7 @@ module ajk_clu_engine #(
         if (!rst_n) begin
             clu_last_slot_q[0] <= {SLOT_W{1'b0}};
             clu_last_slot_q[1] <= {SLOT_W{1'b0}};
+            clu_pass_same_row_q <= 1'b0;
             clu_pass_end_s2    <= 1'b0;
             clu_prefix_read_q  <= 1'b0;
         end else begin
@@ -264,6 +266,10 @@ module ajk_clu_engine #(
             clu_prefix_read_q <= prefix_read;
             if (clu_collect_s1 && clu_last_s1) begin
                 clu_last_slot_q[clu_side_s1] <= clu_slot_s1;
+            end
+            // An R1 word has the c2 role exactly when the type is same-row.
+            if (clu_collect_s1 && !clu_side_s1) begin
+                clu_pass_same_row_q <= clu_role2_s1;
             end
         end
     end
