@@ -71,11 +71,17 @@ module ajk_clu #(
     // DERIVED CONFIGURATION
     // Registered because the configuration is static while a job is in the core
     // and a commit takes hundreds of cycles before a job can start.
-    reg [       TYPES-1:0] clu_type_same_row;
-    reg [TYPES*GROT_W-1:0] clu_type_group_carry;  // (q·m + m) mod N
-    reg [TYPES*GROT_W-1:0] clu_type_inv_group_rot;  // (N - q·m) mod N
-    reg [TYPES*GROT_W-1:0] clu_type_inv_group_carry;  // (N - carry) mod N
-    reg [ TYPES*ROT_W-1:0] clu_type_inv_lane_rot;  // (m - b) mod m
+    reg  [       TYPES-1:0] clu_type_same_row;
+    reg  [TYPES*GROT_W-1:0] clu_type_group_carry;  // (q·m + m) mod N
+    reg  [TYPES*GROT_W-1:0] clu_type_inv_group_rot;  // (N - q·m) mod N
+    reg  [TYPES*GROT_W-1:0] clu_type_inv_group_carry;  // (N - carry) mod N
+    reg  [ TYPES*ROT_W-1:0] clu_type_inv_lane_rot;  // (m - b) mod m
+
+    // q·m never passes N - m, the rotation of the last group, so the wrapped
+    // rotation needs no compare behind its add and N - m - q·m is already
+    // (N - carry) mod N.
+    wire [      GROT_W-1:0] lift_m = {{(GROT_W - AJK_LIFT_W) {1'b0}}, cfg_lift_m};
+    wire [      GROT_W-1:0] last_group = cfg_lane_count - lift_m;
 
     generate
         for (type_index = 0; type_index < TYPES; type_index = type_index + 1) begin : g_type
@@ -83,8 +89,7 @@ module ajk_clu #(
             wire [ROW_W-1:0] row2 = cfg_type_row2[type_index*ROW_W+:ROW_W];
             wire [GROT_W-1:0] group_rot = cfg_type_xchg_group_rot[type_index*GROT_W+:GROT_W];
             wire [ROT_W-1:0] lane_rot = cfg_type_xchg_lane_rot[type_index*ROT_W+:ROT_W];
-            wire [GROT_W-1:0] group_step = group_rot + {{(GROT_W - AJK_LIFT_W) {1'b0}}, cfg_lift_m};
-            wire [GROT_W-1:0] group_carry = (group_step == cfg_lane_count) ? {GROT_W{1'b0}} : group_step;
+            wire [GROT_W-1:0] group_carry = (group_rot == last_group) ? {GROT_W{1'b0}} : group_rot + lift_m;
 
             always @(posedge clk or negedge rst_n) begin
                 if (!rst_n) begin
@@ -98,8 +103,7 @@ module ajk_clu #(
                     clu_type_group_carry[type_index*GROT_W+:GROT_W] <= group_carry;
                     clu_type_inv_group_rot[type_index*GROT_W+:GROT_W]     <=
                         (group_rot == {GROT_W{1'b0}}) ? {GROT_W{1'b0}} : cfg_lane_count - group_rot;
-                    clu_type_inv_group_carry[type_index*GROT_W+:GROT_W]   <=
-                        (group_carry == {GROT_W{1'b0}}) ? {GROT_W{1'b0}} : cfg_lane_count - group_carry;
+                    clu_type_inv_group_carry[type_index*GROT_W+:GROT_W] <= last_group - group_rot;
                     clu_type_inv_lane_rot[type_index*ROT_W+:ROT_W]        <=
                         (lane_rot == {ROT_W{1'b0}}) ? {ROT_W{1'b0}} : cfg_lift_m - lane_rot;
                 end
