@@ -129,9 +129,9 @@ Second review
        B = 1 + y + y²) takes about 54 cycles an iteration, so 20 iterations
        miss 575 cycles and the 600-cycle job interval.
      - serious
-     - Not fixed. Types still run one after another. The limit is listed in
-       the known issues of the README with the per-type cost.
-     - ``latency_two_types`` (known issue)
+     - Fixed by the cluster engines below. The two types share one
+       flooding pass.
+     - ``latency_two_types``
    * - 3
      - Lifts 7 × 11, 11 × 7 and 11 × 11, and 16 types on 9 × 9, were
        rejected by the 72-lane fold.
@@ -146,3 +146,75 @@ Second review
      - ``ABORT`` carries the tag of its job. It is taken only while that job
        is in the core and its final check has not completed.
      - ``abort_wrong_tag``, ``abort_after_final``
+
+Cluster engines
+---------------
+
+After the first build, types ran one after another, and the two-type code of
+the second review took 894 cycles. The architecture now runs up to
+``CLU_ENGINES`` types of one row pair in one flooding pass. One reader who had
+no part in the change worked cases through the changed plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 13
+     - With passes as layers, the three-type code put two types in a layer
+       with two engines and three with three, so one configuration gave
+       different corrections in two builds.
+     - serious
+     - In layered every type is a pass and a layer of its own. Flooding
+       grouping never changes a result.
+     - ``layered_three_types`` and ``cluster_three_types`` in the builds
+       with 1, 3 and 4 engines, and the model self-test, which decodes
+       every cluster case with 1 to 4 engines
+   * - 14
+     - A layered pass drains and waits for the check, so the two-type code
+       takes about 33 cycles an iteration.
+     - serious
+     - The latency and interval targets are measured on flooding, the
+       default schedule. Layered figures are measured and reported apart.
+     - ``latency_two_types``, ``latency_three_types`` (both schedules)
+   * - 15
+     - The three-type code (A = 1 + y + y², B = 1 + y² + x⁶y) would miss
+       the latency target with two engines.
+     - serious
+     - Three engines by default, and 4 a supported value. A four-type code
+       takes two passes unless the block is built with four engines.
+     - ``latency_three_types`` (default build), ``latency_four_types``
+       (four engines)
+   * - 16
+     - The build without the cluster engine kept every message plane.
+     - minor
+     - That build has one plane, and the variable unit's plane logic is
+       sized to match.
+     - ``make lint`` and ``make elab`` of that build, ``make synth`` with
+       ``CLUSTER_ENABLE=0``
+   * - 17
+     - An idle engine read planes that were never written in the job.
+     - minor
+     - A per-pass engine-enable bit masks the reads, and the message unit
+       sends 0 for an engine that is not enabled. The message checker
+       asserts that no enabled plane is read before it was written.
+     - ``cluster_idle_engine`` from a random initial state, in every
+       build with the cluster engine
+   * - 18
+     - The per-pass cycle figure held for flooding only.
+     - minor
+     - The README gives the flooding and layered figures apart.
+     - ``latency_two_types``, ``latency_three_types``
+   * - 19
+     - The plan placed the counting-number weights both in the cluster unit
+       and in the variable unit. Weighting before storage would break
+       v = Λ − μold.
+     - minor
+     - Weights are applied in the variable unit after damping, to the
+       posterior contribution only.
+     - ``cluster_self_mirror``, ``cluster_weights``,
+       ``cluster_weights_pass``
