@@ -221,12 +221,17 @@ signal                        from    width   meaning
 others
 ============================  ======  ======  =========================================
 
-``ajk_vnu`` damps each plane, writes the damped messages through
-``ajk_msg`` into the bank not being read, forms the contribution (flooding)
-or the difference of contributions (layered), sums the planes, has
-``ajk_msg`` rotate the sum back to column layout, and accumulates it into
-the posterior word. ``vnu_acc_last`` pulses in the cycle after the
-accumulation of a beat that carries the drain flag.
+``ajk_vnu`` takes one emit beat from either unit. A plain beat becomes
+plane 0 with weight 16 and engine 0's entry, and its other planes are
+disabled. The unit damps every plane, writes the damped unweighted planes
+through ``ajk_msg`` into the bank not being read, weights each enabled plane
+by its own counting number and adds the planes into one sum. In flooding
+the sum is Σ c(μ) over the enabled planes. In layered it is
+Σ (c(μ) − c(μold)) over engine 0's two planes, because every type is a layer
+of its own and no other engine carries a message. ``ajk_msg`` rotates the
+sum back to column layout, and the unit accumulates it into the posterior
+word. ``vnu_acc_last`` pulses in the cycle after the accumulation of a beat
+that carries the drain flag.
 
 Write path between the variable unit and the message unit, counted from an
 emit beat at the variable unit in cycle T:
@@ -248,11 +253,57 @@ signal                              from   width        meaning
 
 The word is accumulated at T + 4 and ``vnu_acc_last`` pulses at T + 5. When
 two beats in a row hit one word, the second takes the first one's result by
-forwarding. Damping is computed as ((16 − α)·μnew + α·μold + 8) >> 4, which
-equals the specified form. A read or a snapshot in the cycle of a job start,
-swap or layer end sees the state after the pulse. No pulse comes while a beat
-is in the variable unit's last two stages, pulses are at least two cycles
-apart, and ``seq_bank`` never changes while a beat is in flight.
+forwarding. A read or a snapshot in the cycle of a job start, swap or layer
+end sees the state after the pulse. The variable unit applies a pulse to its
+arrays one cycle after it arrives, and neither cycle may meet a beat in the
+unit's last two stages, so no pulse comes two to four cycles after an emit
+beat. Pulses are at least two cycles apart, and ``seq_bank`` never changes
+while a beat is in flight.
+
+We build the variable unit's write path in four stages, named by the
+register that closes each:
+
+- Damp (T + 1). ((16 − α)·μnew + α·μold + 8) >> 4 equals the specified
+  form. It is formed from four rows that take μold or μnew by the bits of α,
+  plus μnew and the rounding constant, so the rows are a mux and three
+  carry-save levels feed one add and the saturation. Every plane takes α
+  from its own register copy of ``cfg_damping``, one cycle behind it, to
+  keep the fanout of the mux selects small. α changes only while the core
+  is idle.
+- Weight (T + 2). Each enabled plane is weighted and saturated. A disabled
+  plane is forced to 0 here, so unknown data on it never reaches the sum.
+  The old contribution is negated through the weight, because
+  −((w·μ + 8) >> 4) equals (−w·μ + 7) >> 4 and the saturation is symmetric.
+- Sum (T + 3). A carry-save tree of full adders reduces the terms to two
+  rows, and one 13-bit add per lane finishes the sum. There are P terms for
+  the planes and two for engine 0's old contributions (one without the
+  cluster engine), at most ten, which takes five levels. Eight saturated
+  contributions fit 13 bits, and so does a layered difference of two planes.
+- Shift (T + 4). The base word is read while ``ajk_msg`` rotates the sum,
+  and the returned sum is added to it, or to the previous beat's result
+  when that beat hit the same word.
+
+The two posterior arrays keep an owner bit and a touched bit for every
+word. A word is current in the array that its owner bit names, and it is
+touched once it has been accumulated since the last pulse. An accumulation
+writes the other array, starting on the first touch from λ in flooding and
+from the current value in layered. A swap makes the other array current for
+every word, with λ for an untouched word, and a layer end flips the owner of
+the touched words only, so no read of a layer sees that layer's updates.
+
+We prove the ownership rules with SymbiYosys on the unit alone at two
+lanes, one engine and two posterior words (``POST_WORDS``, a parameter that
+only the proofs reduce). A layered read takes the owner array and a
+flooding read the current array or λ, an accumulation always writes the
+other array, and a layer end flips the owner of exactly the touched words.
+A model built from the pulses, the emit beats and the returned sums alone
+holds every word's current and accumulating value, and reads and the
+current posteriors must equal it, so no accumulation is lost or repeated,
+forwarding included. The message unit is cut away, so the returned sums are
+free inputs. ``make formal`` runs these as tasks ``vnu/own`` (full proof,
+PDR), ``vnu/values`` (full proof, k-induction at depth 12) and
+``vnu/cover``. The bound checker carries the same rules as assertions, so
+they also run in the top-level tests.
 
 Message unit
 ------------
@@ -310,6 +361,82 @@ In the layout flow ``ajk_ram_sp`` maps a RAM of 80 or 128 entries onto the
 256-word macro, whose upper rows are never addressed, because one 256-word
 macro is smaller than two 64-word macros. A RAM of 64 entries takes the
 64-word macro.
+
+Cluster unit
+------------
+
+``ajk_clu`` decodes every read beat, takes the cluster pass c from the tag
+and looks up the enable, type and entry base of each engine in the pass
+table. It hands the beat to ``CLU_ENGINES`` instances of
+``ajk_clu_engine``, and an engine that the pass does not enable takes no
+beat. Each engine holds the c1 and c2 roles of its type (``ajk_clu_role``),
+its own prefix memory of 32 entries, the exchange (``ajk_clu_exchange``) and
+the pair logic (``ajk_clu_pair``), and it drives its own two planes of the
+emit beat. The unit places the planes side by side and drives the fields
+that all engines share.
+
+A beat takes three cycles from ``msg_beat_valid`` to ``clu_em_valid``,
+whatever the number of engines:
+
+=========  ==================================================================
+stage      work
+=========  ==================================================================
+arrival    beat decode, pass table, type fields, v = Λ − μold, prefix read
+           ahead
+``_s1``    forward fold and prefix write (collect), backward fold against the
+           prefix (emit)
+``_s2``    last ⊞ with the virtual input, choice of the pair message
+emit       ``clu_em_*`` registers
+=========  ==================================================================
+
+We register the values that the exchange derives from the configuration,
+so that no shifter amount is computed in the datapath. The configuration is
+static while a job is in the core, and a commit takes hundreds of cycles
+before a job can start, so these registers are one cycle late without
+effect. A beat must not arrive in the cycle after the configuration changes.
+
+==============================  ==========================================
+register                        value
+==============================  ==========================================
+``clu_type_same_row``           R1 = R2, per type
+``clu_type_group_carry``        (q·m + m) mod N, the group rotation of the
+                                word that wraps, per type
+``clu_type_inv_group_rot``      (N − q·m) mod N, per type
+``clu_type_inv_group_carry``    (N − carry) mod N, per type
+``clu_type_inv_lane_rot``       (m − b) mod m, per type
+``clu_lift_m_q`` and others     copies of m, N, the lane positions and S in
+                                every engine, for its two shifters
+==============================  ==========================================
+
+The back shift of X to the c2 checks runs on a forward shifter with the
+undone rotations above, which is the same function as the inverse shifter
+without its subtractions.
+
+The prefix memory is read one beat ahead, so that the backward fold starts
+from a register and not from the memory output. The cycle after the last
+collect write reads the entry of the first emit beat. Every emit beat, on
+arrival, reads the entry of the beat after it: the next lower slot, or the
+highest slot of the next word, which the engine keeps from the collect
+pass. The data waits in a register of 2·L·10 + 2 bits until its beat is in
+``_s1``, so emit beats may have gaps between them. The emit gap
+(``AJK_CLU_EMIT_GAP``) is unchanged.
+
+Engine 0 writes back to the tag's entry. Engine e ≥ 1 takes the base of its
+pass plus 8·w + k. Plane 2e carries ``W_PAIR`` of the engine's type on a pair
+slot and ``W_REM`` otherwise, and plane 2e + 1 carries ``W_REM``.
+
+An engine loads its plane registers in every cycle, with 0 wherever it has
+no message. A plane without a message therefore goes out with enable, new
+message, old message and weight all 0, on an idle engine and on an enabled
+one alike, and never shows stale data or the μold of an unwritten entry.
+
+The bound checker asserts that the engines enabled in a pass take every
+beat of it and emit in the same cycles, that no engine emits a plane outside
+a pass that enables it, that the pass table gives engine 0 the tag's entry,
+and that the read-ahead register holds the prefix of the beat that uses it.
+The unit testbench (``make test-clu``) compares every engine's planes with
+the reference model's pass of its own type, for 1, 3 and 4 engines
+(``CLU_ENGINE_COUNTS``).
 
 Sequencer and variable unit
 ---------------------------
