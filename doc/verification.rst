@@ -254,7 +254,10 @@ feature.
 Design review findings
 ----------------------
 
-Finding n of the first review is written 1.n here, and of the second review 2.n.
+Finding n of the first review is written 1.n here, and of the second review
+2.n. The findings of the cluster engines change keep their numbers, 13 to 19.
+Their tests are named by the design review and are not yet in the test list,
+so the rows marked below cover nothing until the integrator confirms them.
 
 =======  ==============================  ==========================================
 finding  tests                           cover points
@@ -287,6 +290,25 @@ finding  tests                           cover points
                                          ``fold_two``
 2.4      ``abort_wrong_tag``,            ``cg_abort.cp_abort.wrong_tag``, ``late``
          ``abort_after_final``
+13       **to be confirmed**:            ``cg_config.cp_pass_types.three``,
+         ``layered_three_types``,        ``cp_engine_idle.all_busy``
+         ``cluster_three_types``
+14       ``latency_two_types``,          none
+         **to be confirmed**:
+         ``latency_three_types``
+15       **to be confirmed**:            ``cg_config.cp_engine_idle.all_busy``
+         ``latency_three_types``,
+         ``latency_four_types``
+16       ``make lint``, ``make elab``    none
+17       **to be confirmed**:            ``cg_config.cp_engine_idle.idle``
+         ``cluster_idle_engine``
+18       ``latency_two_types``,          none
+         **to be confirmed**:
+         ``latency_three_types``
+19       ``cluster_self_mirror``,        ``cg_config.cp_self_mirror.yes``
+         ``cluster_weights``,
+         **to be confirmed**:
+         ``cluster_weights_pass``
 =======  ==============================  ==========================================
 
 Coverage run
