@@ -470,6 +470,24 @@ def build_cases():
                        "type of offset y"],
                       types=types, weights=[(8, 16), (8, 16)]))
 
+    # Three and four types of one row pair, one flooding pass with three and four engines
+    code = bivariate_bicycle("cluster_three_types", 12, 6, [(0, 0), (0, 1), (0, 2)], [(0, 0), (0, 2), (6, 1)])
+    code.add_syndrome_columns()
+    types = find_types(code.slots(), 12, 6)[0]
+    assert len(types) == 3 and not any(t["self_mirror"] for t in types)
+    cases.append(Case("cluster_three_types", code, ["three same-row types, one pass with three engines"],
+                      types=types, weights=[(8, 16)] * 3))
+
+    code = bivariate_bicycle("cluster_four_types", 12, 6, [(0, 0), (0, 1), (0, 2)], [(0, 0), (0, 3), (6, 0)])
+    code.add_syndrome_columns()
+    types = find_types(code.slots(), 12, 6)[0]
+    assert len(types) == 4 and [t["self_mirror"] for t in types] == [False, True, True, True]
+    cases.append(Case("cluster_four_types", code,
+                      ["four same-row types, one pass with four engines",
+                       "types 1 to 3 have offsets of order two, so each is its own mirror and its weights are "
+                       "halved"],
+                      types=types, weights=[(8, 16)] + [(4, 8)] * 3))
+
     seed = "cluster-self-mirror"
     polys = search_two_row(seed, 12, 6, lambda t, crowded: any(x["self_mirror"] for x in t),
                            fixed_a=((0, 0), (6, 0)))
@@ -563,9 +581,12 @@ def commit_cases():
         types=[raw_type(0, 1, 0, 1, 0, 1), raw_type(1, 0, 0, 1, 0, 1)])
     add("commit_type_slots", 3, 1, rows, 2, "slots 1a and 2a name different block columns", 10,
         types=[raw_type(0, 1, 0, 2, 0, 1)])
-    sixteen = [raw_type(0, 0, 0, 1, 1, 0, (6, 0))] * 17
+    # Types on row pairs (0, 0) and (1, 1) in turn never share a pass, so the result does not
+    # depend on the engine count.
+    alternating = [raw_type(t % 2, t % 2, 0, 1, 1, 0, (6, 0)) for t in range(17)]
     add("commit_storage_17_types", 12, 12, [[(0, 0, 0), (0, 6, 0)]], 1,
-        "seventeen types on a lift that folds into two words overflow the edge memory", 8, types=sixteen)
+        "seventeen types on alternating row pairs, each a cluster pass of its own, overflow the edge "
+        "memory of a lift that folds into two words", 8, types=alternating)
     return out
 
 
