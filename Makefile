@@ -14,6 +14,11 @@ PARAMS_default    :=
 PARAMS_no_cluster := -GCLUSTER_ENABLE=0
 PARAMS_no_soft    := -GSOFT_OUTPUT_ENABLE=0
 
+# Engine counts besides the default, not shipped, checked by lint and elab too
+CHECK_BUILDS      := $(BUILDS) engines1 engines4
+PARAMS_engines1   := -GCLU_ENGINES=1
+PARAMS_engines4   := -GCLU_ENGINES=4
+
 .PHONY: all lint lint-verilator lint-slang test elab model clean
 
 all: lint test elab
@@ -22,20 +27,22 @@ all: lint test elab
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	$(foreach b,$(BUILDS),verilator --lint-only -Wall -Irtl/include rtl/lint_waivers.vlt \
+	$(foreach b,$(CHECK_BUILDS),verilator --lint-only -Wall -Irtl/include rtl/lint_waivers.vlt \
 	  -f $(RTL_F) --top-module $(TOP) $(PARAMS_$(b)) && ) true
-	@echo "lint verilator: clean on $(BUILDS)"
+	@echo "lint verilator: clean on $(CHECK_BUILDS)"
 
 lint-slang:
-	$(foreach b,$(BUILDS),slang -Irtl/include -f $(RTL_F) --top $(TOP) $(PARAMS_$(b)) -Wextra && ) true
-	@echo "lint slang: clean on $(BUILDS)"
+	$(foreach b,$(CHECK_BUILDS),slang -Irtl/include -f $(RTL_F) --top $(TOP) $(PARAMS_$(b)) -Wextra && ) true
+	@echo "lint slang: clean on $(CHECK_BUILDS)"
 
 # STRUCTURAL CHECK
-elab:
+elab: $(addprefix elab-,$(CHECK_BUILDS))
+
+elab-%:
 	@mkdir -p $(BUILD)/elab
-	$(call ELAB_CHECK,$(TOP),$(RTL_F)) > $(BUILD)/elab/elab.log 2>&1; \
-	  status=$$?; tail -n 20 $(BUILD)/elab/elab.log; \
-	  if [ $$status -eq 0 ]; then echo "elab: no latch, loop, undriven or multiply driven net"; fi; \
+	$(call ELAB_CHECK,$(TOP),$(RTL_F)) $(PARAMS_$*) > $(BUILD)/elab/elab_$*.log 2>&1; \
+	  status=$$?; tail -n 20 $(BUILD)/elab/elab_$*.log; \
+	  if [ $$status -eq 0 ]; then echo "elab $*: no latch, loop, undriven or multiply driven net"; fi; \
 	  exit $$status
 
 clean:

@@ -9,10 +9,15 @@ DV_CHECKERS     := $(wildcard rtl/checkers/*.sv)
 DV_FORMAL_F     := dv/formal/ajk_formal_checkers.f
 DV_MODEL_C      := dv/model/ajk_model.c dv/model/ajk_model_float.c dv/model/ajk_case.c \
                    dv/model/ajk_dpi.c
+# "all" in the test list means the shipped builds. The engine builds are not shipped and run
+# only where a row names them.
 DV_BUILDS       := default no_cluster no_soft
+DV_ENGINE_BUILDS := engines1 engines4
 DV_PARAMS_default    :=
 DV_PARAMS_no_cluster := $(call SIM_PARAM,CLUSTER_ENABLE=0)
 DV_PARAMS_no_soft    := $(call SIM_PARAM,SOFT_OUTPUT_ENABLE=0)
+DV_PARAMS_engines1   := $(call SIM_PARAM,CLU_ENGINES=1)
+DV_PARAMS_engines4   := $(call SIM_PARAM,CLU_ENGINES=4)
 
 DV_COMMA := ,
 dv_word       = $(word $(2),$(subst /, ,$(1)))
@@ -58,7 +63,7 @@ dv-test:
 	@rows=$$(grep -v '^[[:space:]]*#' $(DV_TEST_LIST) | grep -c '[^[:space:]]'); \
 	if [ "$$rows" != "$(words $(DV_ROWS))" ] || [ "$$rows" = 0 ]; then \
 	  echo "$(DV_TEST_LIST): $(words $(DV_ROWS)) of $$rows rows parsed"; exit 1; fi
-	@bad="$(filter-out $(addsuffix /%,$(DV_BUILDS)),$(DV_RUNS))"; \
+	@bad="$(filter-out $(addsuffix /%,$(DV_BUILDS) $(DV_ENGINE_BUILDS)),$(DV_RUNS))"; \
 	if [ -n "$$bad" ]; then echo "$(DV_TEST_LIST): unknown build in $$bad"; exit 1; fi
 	@$(MAKE) --no-print-directory -k -j$(JOBS) \
 	  $(addprefix $(DV_TEST_DIR)/,$(addsuffix .status,$(DV_RUNS))) || true

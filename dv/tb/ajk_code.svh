@@ -298,9 +298,60 @@ class ajk_code;
     return type_equal(t, t, 1);
   endfunction
 
+  // CLUSTER PASSES
+  // Types per cluster pass as commit groups the first types of the register file. In flooding a
+  // type joins the open pass when it has the same rows and the pass has room, in layered every
+  // type is a pass of its own.
+  function void cluster_passes(int types, int engines, ref int sizes[$]);
+    sizes.delete();
+    for (int t = 0; t < types && t < AJK_MAX_TYPES; t++) begin
+      if (t > 0 && !layered && sizes[$] < engines && type_row1[t] == type_row1[t-1] &&
+          type_row2[t] == type_row2[t-1])
+        sizes[$] = sizes[$] + 1;
+      else sizes.push_back(1);
+    end
+  endfunction
+
+  function int flooding_passes(int engines);
+    int sizes[$];
+    bit keep = layered;
+    layered = 0;
+    cluster_passes(type_count, engines, sizes);
+    layered = keep;
+    return sizes.size();
+  endfunction
+
+  function string pass_text(int engines);
+    int sizes[$];
+    string text = "";
+    bit keep = layered;
+    layered = 0;
+    cluster_passes(type_count, engines, sizes);
+    layered = keep;
+    foreach (sizes[p]) text = {text, (p == 0) ? "" : " ", $sformatf("%0d", sizes[p])};
+    return (sizes.size() == 0) ? "none" : text;
+  endfunction
+
+  // Edge entries past the limit of any engine. Engine 0 holds the plain rows, its share of every
+  // cluster pass and one pass for every type register past the sixteenth, engine e >= 1 only
+  // the passes of more than e types.
+  function bit storage_over(int types, int engines);
+    int sizes[$];
+    int per_pass = fold() * AJK_MAX_SLOTS;
+    int extra = (types > AJK_MAX_TYPES) ? types - AJK_MAX_TYPES : 0;
+    cluster_passes(types, engines, sizes);
+    if ((plain_rows(types) + sizes.size() + extra) * per_pass > AJK_EDGE_DEPTH) return 1;
+    for (int e = 1; e < engines; e++) begin
+      int own = 0;
+      foreach (sizes[p]) own += (sizes[p] > e);
+      if (own * per_pass > (AJK_MAX_CPASSES / (e + 1)) * AJK_PASS_ENTRIES) return 1;
+    end
+    return 0;
+  endfunction
+
   // Expected STATUS.ERROR of a commit. The register image is what the block holds: with the
   // cluster engine left out, TYPES reads as 0.
-  function int commit_error(bit cluster_built);
+  function int commit_error(bit cluster_built, int engines = 1);
     int s = fold();
     int types = cluster_built ? type_count : 0;
     int lm = lift_l * lift_m;
@@ -345,9 +396,9 @@ class ajk_code;
       if (count > AJK_MAX_COL_WEIGHT) return AJK_ERR_COL_WEIGHT;
     end
 
-    if (block_cols * s > AJK_POST_WORDS || block_rows * s > AJK_CHECK_WORDS || (plain_rows(
-            types
-        ) + types) * s * AJK_MAX_SLOTS > AJK_EDGE_DEPTH)
+    if (block_cols * s > AJK_POST_WORDS || block_rows * s > AJK_CHECK_WORDS || storage_over(
+            types, engines
+        ))
       return AJK_ERR_STORAGE;
 
     if (types > AJK_MAX_TYPES) return AJK_ERR_TYPE_COUNT;

@@ -10,6 +10,7 @@ class ajk_env;
   ajk_ref_model model;
   bit cluster_built;
   bit soft_built;
+  int engines;  // CLU_ENGINES of the build
   bit enabled;  // CTRL.ENABLE as the testbench last set it
   ajk_code active;  // last committed code
   int errors;
@@ -18,11 +19,12 @@ class ajk_env;
 
   function new(virtual ajk_clk_if clk_if, virtual ajk_axil_if axil_if, virtual ajk_axis_if synd_if,
                virtual ajk_axis_if res_if, virtual ajk_axis_if soft_if, bit cluster_built,
-               bit soft_built);
+               bit soft_built, int engines);
     this.clk_if = clk_if;
     this.cluster_built = cluster_built;
     this.soft_built = soft_built;
-    model = new(AJK_TB_LANES, cluster_built, soft_built);
+    this.engines = engines;
+    model = new(AJK_TB_LANES, cluster_built, soft_built, engines);
     sb = new(model, soft_built);
     axil = new(axil_if);
     synd = new(synd_if, clk_if, sb);
@@ -135,7 +137,7 @@ class ajk_env;
     code.reg_image(addr, data);
     foreach (addr[n]) expect_write(addr[n], data[n], 0, "while idle and disabled");
     want = model.load(code);
-    own  = code.commit_error(cluster_built);
+    own  = code.commit_error(cluster_built, engines);
     if (own != want)
       fail($sformatf(
            "%s: the model reports commit code %0d, the commit rules give %0d", code.name, want, own

@@ -6,17 +6,19 @@ class ajk_ref_model;
   int lanes;
   bit cluster_built;
   bit soft_built;
+  int engines;
   ajk_code loaded;
 
-  function new(int lanes, bit cluster_built, bit soft_built);
+  function new(int lanes, bit cluster_built, bit soft_built, int engines = 1);
     this.lanes = lanes;
     this.cluster_built = cluster_built;
     this.soft_built = soft_built;
+    this.engines = engines;
     reset();
   endfunction
 
   function void reset();
-    ajk_dpi_reset(lanes, int'(cluster_built), int'(soft_built));
+    ajk_dpi_reset(lanes, int'(cluster_built), int'(soft_built), engines);
     loaded = null;
   endfunction
 

@@ -7,6 +7,7 @@ module tb;
 
   parameter integer CLUSTER_ENABLE = 1;
   parameter integer SOFT_OUTPUT_ENABLE = 1;
+  parameter integer CLU_ENGINES = 3;
 
   localparam integer LANES = ajk_tb_pkg::AJK_TB_LANES;
 
@@ -36,7 +37,8 @@ module tb;
   ajk_top #(
       .LANES             (LANES),
       .CLUSTER_ENABLE    (CLUSTER_ENABLE),
-      .SOFT_OUTPUT_ENABLE(SOFT_OUTPUT_ENABLE)
+      .SOFT_OUTPUT_ENABLE(SOFT_OUTPUT_ENABLE),
+      .CLU_ENGINES       (CLU_ENGINES)
   ) dut (
       .clk               (clk),
       .rst_n             (clk_if.rst_n),
@@ -121,16 +123,24 @@ module tb;
     clk_if.rst_n = 1;
     #0.1 clk_if.rst_n = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "reg_access";
-    env = new(clk_if, axil_if, synd_if, res_if, soft_if, CLUSTER_ENABLE != 0,
-              SOFT_OUTPUT_ENABLE != 0);
+    env = new(
+        clk_if,
+        axil_if,
+        synd_if,
+        res_if,
+        soft_if,
+        CLUSTER_ENABLE != 0,
+        SOFT_OUTPUT_ENABLE != 0,
+        CLU_ENGINES
+    );
     test = ajk_make_test(test_name, env);
     if (test == null) begin
       $error("unknown test %s", test_name);
       $finish;
     end
     watchdog_cycles = test.watchdog_cycles;
-    $display("TEST %s, cluster engine %0d, soft output %0d", test_name, CLUSTER_ENABLE,
-             SOFT_OUTPUT_ENABLE);
+    $display("TEST %s, cluster engine %0d, soft output %0d, cluster engines %0d", test_name,
+             CLUSTER_ENABLE, SOFT_OUTPUT_ENABLE, CLU_ENGINES);
     env.start();
 
     env.reset(4);
