@@ -54,6 +54,50 @@ class ajk_codes;
     return c;
   endfunction
 
+  // Bivariate bicycle A = 1 + y + y^2, B = 1 + y^2 + x^6 y with the identity syndrome-error
+  // column, slots in block column and exponent order. The three same-row types are those that
+  // find_types in dv/scripts/gen_cases.py lists for this definition (case cluster_three_types).
+  static function ajk_code three_type(int cap = 20);
+    ajk_code c = new("three_type");
+    c.set_geometry(12, 6, 1, 3);
+    c.add_slot(0, 0, 0, 0);
+    c.add_slot(0, 0, 0, 1);
+    c.add_slot(0, 0, 0, 2);
+    c.add_slot(0, 1, 0, 0);
+    c.add_slot(0, 1, 0, 2);
+    c.add_slot(0, 1, 6, 1);
+    c.add_slot(0, 2, 0, 0);
+    c.add_type(0, 0, 1, 2, 0, 1, 8, 16);
+    c.add_type(0, 0, 2, 4, 0, 3, 8, 16);
+    c.add_type(0, 0, 4, 5, 5, 3, 8, 16);
+    c.set_priors(37);
+    c.iter_cap = cap;
+    return c;
+  endfunction
+
+  // A = 1 + y + y^2, B = 1 + y^3 + x^6 with the identity column, types from find_types in
+  // dv/scripts/gen_cases.py (case cluster_four_types). Types 1 to 3 have offsets y^3, x^6 and
+  // x^6 y^3 of order two, so each is its own mirror and its weights are halved. With three
+  // engines the first pass holds the ordinary type beside two self-mirror ones.
+  static function ajk_code four_type(int cap = 20);
+    ajk_code c = new("four_type");
+    c.set_geometry(12, 6, 1, 3);
+    c.add_slot(0, 0, 0, 0);
+    c.add_slot(0, 0, 0, 1);
+    c.add_slot(0, 0, 0, 2);
+    c.add_slot(0, 1, 0, 0);
+    c.add_slot(0, 1, 0, 3);
+    c.add_slot(0, 1, 6, 0);
+    c.add_slot(0, 2, 0, 0);
+    c.add_type(0, 0, 1, 2, 0, 1, 8, 16);
+    c.add_type(0, 0, 3, 4, 4, 3, 4, 8);
+    c.add_type(0, 0, 3, 5, 5, 3, 4, 8);
+    c.add_type(0, 0, 4, 5, 5, 4, 4, 8);
+    c.set_priors(37);
+    c.iter_cap = cap;
+    return c;
+  endfunction
+
   // Two rows of weight 8 over four block columns with exactly twelve legal types: four
   // same-row and eight cross-row.
   static function ajk_code two_row_base(string name);
@@ -110,6 +154,31 @@ class ajk_codes;
     c.add_type(types[t][0], types[t][1], types[t][2], types[t][3], types[t][4], types[t][5], 6, 5);
     c.iter_cap = cap;
     return c;
+  endfunction
+
+  // Types of the twelve-type code picked by index, in the order given.
+  static function ajk_code two_row_types(string name, int picks[$], int cap = 20);
+    ajk_code c = two_row_base(name);
+    int types[12][6];
+    twelve_types(types);
+    foreach (picks[n]) begin
+      int t = picks[n];
+      c.add_type(types[t][0], types[t][1], types[t][2], types[t][3], types[t][4], types[t][5],
+                 6 + n, 12 - n);
+    end
+    c.iter_cap = cap;
+    return c;
+  endfunction
+
+  // Six cross-row types of rows 0 and 1 at adjacent indices: two full passes with three engines.
+  static function ajk_code cross_row_passes(int cap = 20);
+    return two_row_types("cross_row_passes", '{2, 3, 4, 5, 6, 7}, cap);
+  endfunction
+
+  // A same-row type between types of rows 0 and 1 closes the open pass, so the cross-row types
+  // run as passes of two and three around it in every build with two engines or more.
+  static function ajk_code pass_break(int cap = 20);
+    return two_row_types("pass_break", '{2, 3, 0, 4, 5, 6, 10}, cap);
   endfunction
 
   // Four types of the two-row code that share slots, so that a column sits in several clusters
@@ -248,11 +317,20 @@ class ajk_codes;
     return c;
   endfunction
 
+  // Adds a candidate type while the code has fewer than want, and keeps it if the code commits.
+  static function void try_type(ajk_code c, int candidate[6], int want);
+    if (c.type_count >= want) return;
+    c.add_type(candidate[0], candidate[1], candidate[2], candidate[3], candidate[4], candidate[5],
+               $urandom_range(24, 0) - 8, $urandom_range(24, 0) - 8);
+    if (c.commit_error(1) != AJK_ERR_NONE) c.type_count--;
+  endfunction
+
   // A random cluster code: small lifts make equal monomial differences, and so 4-cycles,
   // likely. Types are drawn from the legal candidates until the requested number commits.
   static function ajk_code random_cluster(string name);
     ajk_code c;
     int found[$][6];
+    bit fill = $urandom_range(1, 0);
     forever begin
       int l = $urandom_range(12, 2);
       int m = $urandom_range(6, 1);
@@ -272,13 +350,18 @@ class ajk_codes;
       c.candidate_types(found);
       if (found.size() == 0) continue;
       found.shuffle();
-      want = $urandom_range(4, 1);
-      foreach (found[n]) begin
-        if (c.type_count == want) break;
-        c.add_type(found[n][0], found[n][1], found[n][2], found[n][3], found[n][4], found[n][5],
-                   $urandom_range(24, 0) - 8, $urandom_range(24, 0) - 8);
-        if (c.commit_error(1) != AJK_ERR_NONE) c.type_count--;
+      want = $urandom_range(6, fill ? 2 : 1);
+
+      // Half the codes start with at least two types of one row pair at adjacent indices, so
+      // that the types fill cluster passes. The rest are drawn in any order.
+      if (fill) begin
+        int pair[2] = '{found[0][0], found[0][1]};
+        foreach (found[n]) begin
+          if (found[n][0] == pair[0] && found[n][1] == pair[1]) try_type(c, found[n], want);
+        end
+        if (c.type_count < 2) continue;
       end
+      foreach (found[n]) try_type(c, found[n], want);
       for (int g = 0; g < 8; g++) c.prior[g] = $urandom_range(80, 8);
       c.iter_cap = $urandom_range(20, 4);
       c.damping  = $urandom_range(8, 0);

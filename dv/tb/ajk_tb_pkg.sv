@@ -40,7 +40,9 @@ package ajk_tb_pkg;
     ajk_test_output_backpressure output_backpressure;
     ajk_test_packet_errors packet_errors;
     ajk_test_latency latency;
-    ajk_test_latency_two_types latency_two_types;
+    ajk_test_latency_types latency_types;
+    ajk_test_cluster_idle_engine cluster_idle_engine;
+    ajk_test_layered_three_types layered_three_types;
     ajk_test_throughput throughput;
     ajk_test_cluster cluster;
     ajk_test_abort abort;
@@ -101,8 +103,16 @@ package ajk_tb_pkg;
         return latency;
       end
       "latency_two_types": begin
-        latency_two_types = new(env);
-        return latency_two_types;
+        latency_types = new(name, env, ajk_codes::cluster_two(20));
+        return latency_types;
+      end
+      "latency_three_types": begin
+        latency_types = new(name, env, ajk_codes::three_type(20));
+        return latency_types;
+      end
+      "latency_four_types": begin
+        latency_types = new(name, env, ajk_codes::four_type(20));
+        return latency_types;
       end
       "throughput": begin
         throughput = new(env);
@@ -136,6 +146,38 @@ package ajk_tb_pkg;
         code.prior[6] = 400;
         cluster = new(name, env, code, 6, 20_000, 80_000);
         return cluster;
+      end
+      "cluster_two_types": begin
+        cluster = new(name, env, ajk_codes::cluster_two());
+        return cluster;
+      end
+      "cluster_three_types": begin
+        cluster = new(name, env, ajk_codes::three_type());
+        return cluster;
+      end
+      "cluster_mirror_pass": begin
+        cluster = new(name, env, ajk_codes::four_type());
+        return cluster;
+      end
+      "cluster_cross_row_passes": begin
+        cluster = new(name, env, ajk_codes::cross_row_passes());
+        return cluster;
+      end
+      "cluster_pass_break": begin
+        cluster = new(name, env, ajk_codes::pass_break());
+        return cluster;
+      end
+      "cluster_sixteen_types": begin
+        cluster = new(name, env, ajk_codes::sixteen_type(), 8);
+        return cluster;
+      end
+      "cluster_idle_engine": begin
+        cluster_idle_engine = new(env);
+        return cluster_idle_engine;
+      end
+      "layered_three_types": begin
+        layered_three_types = new(env);
+        return layered_three_types;
       end
       "cluster_weights": begin
         code = ajk_codes::overlapping();
@@ -175,7 +217,7 @@ package ajk_tb_pkg;
       end
       "abort_before_first", "abort_mid_iteration", "abort_in_check", "abort_layered",
           "abort_result_waiting", "abort_next_buffered", "abort_wrong_tag",
-          "abort_after_final": begin
+          "abort_after_final", "abort_cluster_pass": begin
         abort = new(name, env, name.substr(6, name.len() - 1));
         return abort;
       end

@@ -84,6 +84,20 @@ class ajk_test_abort extends ajk_test;
                    job.status_iterations());
         end
       end
+      // The three types share one pass with three engines or more. Abort writes one cycle apart
+      // over the first iterations land in its collect phase, its exchange and its emit phase.
+      "cluster_pass": begin
+        code = ajk_codes::three_type(40);
+        env.program_ok(code);
+        $display("%s, passes %s", code.describe(), code.pass_text(env.engines));
+        for (int offset = 8; offset < 8 + 3 * 28; offset++) begin
+          job = job_with_iterations(code, 40, 40_000, 1);
+          job.expect_aborted = 1;
+          abort_at_offset(job, offset, job.tag);
+          env.wait_drained();
+          check_reach(job);
+        end
+      end
       "in_check": begin
         code = ajk_codes::gross(40);
         env.program_ok(code);

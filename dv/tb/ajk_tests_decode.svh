@@ -53,6 +53,8 @@ class ajk_test_random_cluster_codes extends ajk_test;
               t
           ) ? ", self-mirror" : ""
       );
+      $display("  flooding passes of %0d engines, types each: %s", env.engines,
+               code.pass_text(env.engines));
       decode_random(code, 6, 2_000, 30_000);
     end
   endtask
@@ -247,57 +249,116 @@ class ajk_test_packet_errors extends ajk_test;
   endtask
 endclass
 
+// A flooding figure is held to the target when the code runs in at most one cluster pass in this
+// build. The others and every layered figure are printed without a target.
 class ajk_test_latency extends ajk_test;
   function new(ajk_env env, string name = "latency");
     super.new(name, env);
   endfunction
 
+  // A job that runs to the cap. Layered decodes converge within a few iterations, so for them
+  // the syndrome-error columns take the largest prior (see measure_both) and the syndrome is
+  // drawn outside the image of the data columns, which those columns can then never reach.
+  function ajk_job full_job(ajk_code code);
+    ajk_code data = code.copy();
+    ajk_job job;
+    int ppm[3] = '{40_000, 100_000, 200_000};
+    data.block_cols--;
+    data.row_weight[0]--;
+    if (code.layered && code.block_rows == 1 && code.prior[code.block_cols-1] == AJK_LLR_MAX) begin
+      for (int n = 0; n < 50; n++) begin
+        ajk_rows_t syndrome = '0;
+        for (int c = 0; c < code.rows(); c++) syndrome[c] = $urandom_range(1, 0);
+        if (data.in_image(syndrome)) continue;
+        job = env.syndrome_job(code, syndrome);
+        if (model_iterations(job) >= code.iter_cap) return job;
+      end
+    end
+    foreach (ppm[k]) begin
+      for (int n = 0; n < 100; n++) begin
+        job = env.random_job(code, ppm[k]);
+        if (model_iterations(job) >= code.iter_cap) return job;
+      end
+    end
+    return job;
+  endfunction
+
+  function bit in_budget(ajk_code code);
+    return code.layered == 0 && code.flooding_passes(env.engines) <= 1;
+  endfunction
+
   task measure(ajk_code code, output int cycles, input bit check_target = 1);
     ajk_job job;
     int iterations;
+    string schedule = code.layered ? "layered" : "flooding";
     env.program_ok(code);
-    job = job_with_iterations(code, code.iter_cap, 40_000);
+    job = full_job(code);
     measure_latency(job, cycles);
     iterations = job.status_iterations();
     $display("LATENCY %s: %0d cycles from the last syndrome beat to the last result beat",
              code.name, cycles);
+    $display("LATENCY %s: %s, %0d engines, flooding passes %s, %s", code.name, schedule,
+             env.engines, code.pass_text(env.engines),
+             check_target ? $sformatf("target %0d", AJK_TB_LATENCY_TARGET) : "no target");
     $display("LATENCY %s: %0d iterations, %.1f cycles per iteration on average", code.name,
              iterations, real'(cycles) / ((iterations > 0) ? iterations : 1));
-    if (iterations != code.iter_cap)
+    if (iterations != code.iter_cap && check_target)
       fail($sformatf("%s: latency job ran %0d iterations", code.name, iterations));
+    else if (iterations != code.iter_cap)
+      $display("LATENCY %s: no job found that runs to the cap of %0d, the figure is for %0d",
+               code.name, code.iter_cap, iterations);
     if (check_target && cycles > AJK_TB_LATENCY_TARGET)
       fail($sformatf(
            "%s: latency %0d cycles over the target of %0d", code.name, cycles, AJK_TB_LATENCY_TARGET
            ));
   endtask
 
+  // The flooding figure, then the layered one of the same code.
+  task measure_both(ajk_code code, output int flooding_cycles);
+    int cycles;
+    ajk_code layered = code.copy({code.name, "_layered"});
+    layered.layered = 1;
+
+    // Layered decodes of these codes converge in a few iterations. The largest prior on the
+    // syndrome-error columns keeps a dense error from converging, and the cycles of an iteration
+    // do not depend on the priors.
+    layered.prior[layered.block_cols-1] = AJK_LLR_MAX;
+    measure(code, flooding_cycles, in_budget(code));
+    measure(layered, cycles, 0);
+  endtask
+
   virtual task body();
     int cycles;
-    measure(ajk_codes::gross(20), cycles);
-    if (env.cluster_built) measure(ajk_codes::cluster_one(20), cycles);
+    measure_both(ajk_codes::gross(20), cycles);
+    if (env.cluster_built) measure_both(ajk_codes::cluster_one(20), cycles);
   endtask
 endclass
 
-// Two same-row cluster types on one row. The second run at half the cap separates the cost of
-// an iteration from the fixed part of the latency.
-class ajk_test_latency_two_types extends ajk_test_latency;
-  function new(ajk_env env);
-    super.new(env, "latency_two_types");
+// One cluster code. The run at half the cap separates the cost of an iteration from the fixed
+// part of the latency.
+class ajk_test_latency_types extends ajk_test_latency;
+  ajk_code code;
+
+  function new(string name, ajk_env env, ajk_code code);
+    super.new(env, name);
+    this.code = code;
   endfunction
 
   virtual task body();
     int full;
     int half;
     real per_iteration;
+    ajk_code short_code = code.copy({code.name, "_cap10"});
     if (!env.cluster_built) begin
-      fail("latency_two_types needs the cluster engine, which this build leaves out");
+      fail($sformatf("%s needs the cluster engine, which this build leaves out", name));
       return;
     end
-    measure(ajk_codes::cluster_two(10), half, 0);
-    measure(ajk_codes::cluster_two(20), full);
+    short_code.iter_cap = 10;
+    measure(short_code, half, 0);
+    measure_both(code, full);
     per_iteration = real'(full - half) / 10.0;
-    $display("LATENCY cluster_two: %.1f cycles per iteration, %.1f cycles outside the iterations",
-             per_iteration, real'(full) - 20.0 * per_iteration);
+    $display("LATENCY %s: %.1f cycles per iteration, %.1f cycles outside the iterations",
+             code.name, per_iteration, real'(full) - 20.0 * per_iteration);
   endtask
 endclass
 
@@ -310,6 +371,11 @@ class ajk_test_throughput extends ajk_test;
     ajk_job jobs[$];
     longint unsigned start;
     int stalls = 0;
+    if (code.flooding_passes(env.engines) > 1) begin
+      $display("THROUGHPUT %s: %0d cluster passes with %0d engines, not held to the interval",
+               code.name, code.flooding_passes(env.engines), env.engines);
+      return;
+    end
     env.program_ok(code);
     for (int n = 0; n < count; n++)
       jobs.push_back(job_with_iterations(code, code.iter_cap, 40_000));
@@ -344,7 +410,11 @@ class ajk_test_throughput extends ajk_test;
 
   virtual task body();
     stream(ajk_codes::gross(20), 8);
-    if (env.cluster_built) stream(ajk_codes::cluster_one(20), 8);
+    if (env.cluster_built) begin
+      stream(ajk_codes::cluster_one(20), 8);
+      stream(ajk_codes::cluster_two(20), 8);
+      stream(ajk_codes::three_type(20), 8);
+    end
   endtask
 endclass
 
@@ -366,7 +436,56 @@ class ajk_test_cluster extends ajk_test;
   endfunction
 
   virtual task body();
-    $display("[%0d] %s", env.cycle(), code.describe());
+    $display("[%0d] %s, flooding passes of %0d engines, types each: %s", env.cycle(),
+             code.describe(), env.engines, code.pass_text(env.engines));
     decode_random(code, jobs, min_ppm, max_ppm);
+  endtask
+endclass
+
+// Engines with no type in a pass must neither emit nor add planes that were never written in the
+// job. The testbench starts the whole block from random state (the simulator's random start
+// state option in dv/dv.mk), and the three-type code decoded first leaves planes of another
+// configuration in the memories of engines 1 and 2.
+class ajk_test_cluster_idle_engine extends ajk_test;
+  function new(ajk_env env);
+    super.new("cluster_idle_engine", env);
+  endfunction
+
+  virtual task body();
+    ajk_code codes[$];
+    codes.push_back(ajk_codes::cluster_one());
+    codes.push_back(ajk_codes::three_type());
+    codes.push_back(ajk_codes::cluster_one());
+    codes.push_back(ajk_codes::cluster_two());
+    codes.push_back(ajk_codes::cross_row());
+    codes.push_back(ajk_codes::pass_break());
+    foreach (codes[n]) begin
+      $display("[%0d] %s, passes %s", env.cycle(), codes[n].describe(),
+               codes[n].pass_text(env.engines));
+      decode_random(codes[n], 6, 2_000, 20_000);
+    end
+  endtask
+endclass
+
+// The same jobs of the three-type code in layered and in flooding. The model is one reference for
+// every engine count, so the builds must agree with each other through it.
+class ajk_test_layered_three_types extends ajk_test;
+  function new(ajk_env env);
+    super.new("layered_three_types", env);
+  endfunction
+
+  virtual task body();
+    ajk_code flooding = ajk_codes::three_type();
+    ajk_code layered = flooding.copy("three_type_layered");
+    ajk_job jobs[$];
+    ajk_job again[$];
+    layered.layered = 1;
+    env.program_ok(layered);
+    for (int n = 0; n < 12; n++)
+      jobs.push_back(env.random_job(layered, $urandom_range(30_000, 2_000)));
+    env.run_jobs(jobs);
+    env.program_ok(flooding);
+    foreach (jobs[n]) again.push_back(env.syndrome_job(flooding, jobs[n].syndrome));
+    env.run_jobs(again);
   endtask
 endclass

@@ -62,10 +62,24 @@ class ajk_test_reg_access extends ajk_test;
 
     // RESET VALUES
     env.model.reset();
-    id = {AJK_ID_MAGIC, 6'h0, 1'(env.soft_built), 1'(env.cluster_built), 8'(AJK_TB_LANES)};
+    id = {
+      AJK_ID_MAGIC,
+      3'h0,
+      3'(env.cluster_built ? env.engines : 0),
+      1'(env.soft_built),
+      1'(env.cluster_built),
+      8'(AJK_TB_LANES)
+    };
     env.read_reg(AJK_REG_ID, data, resp);
     if (data != id || resp != 0)
       fail($sformatf("ID 0x%08x resp %0d, expected 0x%08x", data, resp, id));
+    if (int'(data[AJK_ID_ENGINES_LSB+:3]) != (env.cluster_built ? env.engines : 0))
+      fail($sformatf(
+           "ID.CLU_ENGINES %0d in a build of %0d engines, cluster engine %0d",
+           data[AJK_ID_ENGINES_LSB+:3],
+           env.engines,
+           env.cluster_built
+           ));
     addresses(list);
     foreach (list[n]) compare_read(list[n], 1, "after reset");
 
@@ -199,7 +213,7 @@ class ajk_test_commit_rules extends ajk_test;
 
   task expect_code(ajk_code code, int want);
     int got;
-    int rules = code.commit_error(env.cluster_built);
+    int rules = code.commit_error(env.cluster_built, env.engines);
     if (!env.cluster_built && code.type_count > 0) want = rules;
     if (rules != want)
       fail($sformatf(
@@ -207,6 +221,61 @@ class ajk_test_commit_rules extends ajk_test;
     env.configure(code, got, 0);
     if (got != want) fail($sformatf("%s: commit code %0d, expected %0d", code.name, got, want));
     if (got == 0) env.set_enable(0);
+  endtask
+
+  // STORAGE PER ENGINE
+  // Lift 12 x 12 folds into two words, so a pass takes 16 entries of every engine that has a type
+  // in it. Types on rows 1 to 3 name no row of this one-row code, so row 0 stays plain and the
+  // first rule that fails after STORAGE is TYPE_SLOTS.
+  function ajk_code storage_code(string name, bit plain_row, int types, int row_a, int row_b = -1);
+    ajk_code c = ajk_codes::lift_max();
+    c.name = name;
+    for (int t = 0; t < types; t++) begin
+      int r = (row_b >= 0 && t % 2 == 1) ? row_b : row_a;
+      if (plain_row) c.add_type(r, (r == 3) ? 1 : r, 0, 1, 0, 1);
+      else c.add_type(0, 0, 1, 2, 0, 1);
+    end
+    return c;
+  endfunction
+
+  task storage_edges();
+    ajk_code c;
+    int past;
+    int passes;
+
+    // Sixteen copies of one type on row 0 fill engine 0 exactly with one engine, so commit goes on
+    // to TYPE_REPEAT in every build.
+    c = storage_code("storage_engine0_full", 0, 16, 0);
+    expect_code(c, AJK_ERR_TYPE_REPEAT);
+
+    // Alternating row pairs break every pass, so sixteen passes and the plain row overflow
+    // engine 0 whatever the engine count. (3, 1) and (1, 1) differ only in the order of the rows.
+    c = storage_code("storage_alternating_rows", 1, 16, 1, 2);
+    expect_code(c, AJK_ERR_STORAGE);
+    c = storage_code("storage_ordered_rows", 1, 16, 1, 3);
+    expect_code(c, AJK_ERR_STORAGE);
+
+    // Layered runs every type as its own pass.
+    c = storage_code("storage_layered", 1, 16, 1);
+    c.layered = 1;
+    expect_code(c, AJK_ERR_STORAGE);
+
+    // Fifteen types of one row pair and one of another: with three engines engine 2 holds five
+    // passes, which is its limit of 80 entries.
+    c = storage_code("storage_engine2_full", 1, 16, 1);
+    c.type_row1[15] = 2;
+    c.type_row2[15] = 2;
+    expect_code(c, (env.engines == 1) ? AJK_ERR_STORAGE : AJK_ERR_TYPE_SLOTS);
+
+    // Type registers past the sixteenth take a pass each on engine 0. With three engines sixteen
+    // types of row 0 make six passes, so 26 registers reach 256 entries and 27 pass them.
+    for (int types = 25; types <= 31; types += 1) begin
+      c = storage_code($sformatf("storage_%0d_types", types), 0, 16, 0);
+      c.type_count = types;
+      past = types - 16;
+      passes = (16 + env.engines - 1) / env.engines;
+      expect_code(c, ((passes + past) * 16 > 256) ? AJK_ERR_STORAGE : AJK_ERR_TYPE_COUNT);
+    end
   endtask
 
   virtual task body();
@@ -295,7 +364,7 @@ class ajk_test_commit_rules extends ajk_test;
     c.name = "storage";
     for (int t = 1; t < 16; t++) c.add_type(0, 0, 1, 2, 0, 1);
     c.type_count = 17;
-    expect_code(c, AJK_ERR_STORAGE);
+    expect_code(c, (env.engines == 1) ? AJK_ERR_STORAGE : AJK_ERR_TYPE_COUNT);
 
     // The plain-row count is that of the configuration being committed. The code before has no
     // plain row, and with its count the sixteen types would fit in the 256 edge entries exactly.
@@ -305,7 +374,13 @@ class ajk_test_commit_rules extends ajk_test;
     c = ajk_codes::lift_max();
     c.name = "storage_one_plain_row";
     for (int t = 0; t < 16; t++) c.add_type(1, 1, 0, 1, 0, 1);
-    expect_code(c, AJK_ERR_STORAGE);
+    expect_code(c, (env.engines == 1) ? AJK_ERR_STORAGE : AJK_ERR_TYPE_SLOTS);
+    storage_edges();
+
+    c = ajk_codes::cluster_one();
+    c.name = "type_count";
+    c.type_count = 17;
+    expect_code(c, AJK_ERR_TYPE_COUNT);
 
     c = ajk_codes::cluster_one();
     c.name = "type_count";
