@@ -194,6 +194,19 @@ package ajk_tb_pkg;
         cluster = new(name, env, code);
         return cluster;
       end
+      "cluster_weights_pass": begin
+        code = ajk_codes::three_type();
+        code.name = "three_type_extreme_weights";
+        code.type_w_rem[0] = 31;
+        code.type_w_pair[0] = -32;
+        code.type_w_rem[1] = -32;
+        code.type_w_pair[1] = 31;
+        code.type_w_rem[2] = -1;
+        code.type_w_pair[2] = 0;
+        code.damping = 7;
+        cluster = new(name, env, code);
+        return cluster;
+      end
       "layered_cross_row": begin
         code = ajk_codes::cross_row();
         code.name = "cross_row_layered";

@@ -256,24 +256,10 @@ class ajk_test_latency extends ajk_test;
     super.new(name, env);
   endfunction
 
-  // A job that runs to the cap. Layered decodes converge within a few iterations, so for them
-  // the syndrome-error columns take the largest prior (see measure_both) and the syndrome is
-  // drawn outside the image of the data columns, which those columns can then never reach.
+  // A job that runs to the cap, drawn at rising error rates.
   function ajk_job full_job(ajk_code code);
-    ajk_code data = code.copy();
     ajk_job job;
     int ppm[3] = '{40_000, 100_000, 200_000};
-    data.block_cols--;
-    data.row_weight[0]--;
-    if (code.layered && code.block_rows == 1 && code.prior[code.block_cols-1] == AJK_LLR_MAX) begin
-      for (int n = 0; n < 50; n++) begin
-        ajk_rows_t syndrome = '0;
-        for (int c = 0; c < code.rows(); c++) syndrome[c] = $urandom_range(1, 0);
-        if (data.in_image(syndrome)) continue;
-        job = env.syndrome_job(code, syndrome);
-        if (model_iterations(job) >= code.iter_cap) return job;
-      end
-    end
     foreach (ppm[k]) begin
       for (int n = 0; n < 100; n++) begin
         job = env.random_job(code, ppm[k]);
@@ -319,10 +305,9 @@ class ajk_test_latency extends ajk_test;
     ajk_code layered = code.copy({code.name, "_layered"});
     layered.layered = 1;
 
-    // Layered decodes of these codes converge in a few iterations. The largest prior on the
-    // syndrome-error columns keeps a dense error from converging, and the cycles of an iteration
-    // do not depend on the priors.
-    layered.prior[layered.block_cols-1] = AJK_LLR_MAX;
+    // Layered decodes of these codes converge in a few iterations. The heaviest damping keeps a
+    // dense error from converging, and the cycles of an iteration do not depend on it.
+    layered.damping = 15;
     measure(code, flooding_cycles, in_budget(code));
     measure(layered, cycles, 0);
   endtask
