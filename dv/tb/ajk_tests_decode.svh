@@ -444,6 +444,7 @@ class ajk_test_cluster_idle_engine extends ajk_test;
     codes.push_back(ajk_codes::cluster_two());
     codes.push_back(ajk_codes::cross_row());
     codes.push_back(ajk_codes::pass_break());
+    codes.push_back(ajk_codes::four_type());
     foreach (codes[n]) begin
       $display("[%0d] %s, passes %s", env.cycle(), codes[n].describe(),
                codes[n].pass_text(env.engines));
