@@ -21,8 +21,8 @@ parameter                     default  meaning
 ``CLUSTER_ENABLE``            1        0 removes the cluster engine (plain sum-product BP)
 ``SOFT_OUTPUT_ENABLE``        1        0 removes the soft stream and oscillation counters
 ``CLU_ENGINES``               3        cluster engines, 1 to 4. Sets how many types of one
-                                       row pair share a flooding pass. Results never depend
-                                       on it.
+                                       row pair share a flooding pass. Decode results never
+                                       depend on it, but the ``STORAGE`` rule does.
 ============================  =======  ==================================================
 
 With ``LANES`` = 121 every lift up to 12 × 12 folds into one or two words
