@@ -283,7 +283,7 @@ class ajk_test_latency extends ajk_test;
     iterations = job.status_iterations();
     $display("LATENCY %s: %0d cycles from the last syndrome beat to the last result beat",
              code.name, cycles);
-    $display("LATENCY %s: %s, %0d engines, flooding passes %s, %s", code.name, schedule,
+    $display("LATENCY %s: %s, %0d engines, types per flooding pass %s, %s", code.name, schedule,
              env.engines, code.pass_text(env.engines),
              check_target ? $sformatf("target %0d", AJK_TB_LATENCY_TARGET) : "no target");
     $display("LATENCY %s: %0d iterations, %.1f cycles per iteration on average", code.name,
