@@ -219,7 +219,7 @@ module ajk_top #(
         .LANES             (LANES),
         .CLUSTER_ENABLE    (CLUSTER_ENABLE),
         .SOFT_OUTPUT_ENABLE(SOFT_OUTPUT_ENABLE),
-        .CLU_ENGINES       (CLU_ENGINES)
+        .CLU_ENGINES       (ENGINES)
     ) u_host (
         .clk                    (clk),
         .rst_n                  (core_rst_n),
@@ -319,7 +319,7 @@ module ajk_top #(
         .LANES             (LANES),
         .CLUSTER_ENABLE    (CLUSTER_ENABLE),
         .SOFT_OUTPUT_ENABLE(SOFT_OUTPUT_ENABLE),
-        .CLU_ENGINES       (CLU_ENGINES)
+        .CLU_ENGINES       (ENGINES)
     ) u_seq (
         .clk                (clk),
         .rst_n              (core_rst_n),

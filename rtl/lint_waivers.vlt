@@ -7,9 +7,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ajk_host_regs.v" -match "*s_axil_wdata*"
 // which is the intended structure of a reset synchronizer.
 lint_off -rule SYNCASYNCNET -file "*rtl/ajk_reset_sync.v"
 
-// The cluster type configuration has no reader in the build that leaves the
-// cluster engine out.
+// The cluster type configuration and the pass table's types have no reader in
+// the build that leaves the cluster engine out.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ajk_top.v" -match "*cfg_type_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ajk_top.v" -match "*cfg_cpass_type*"
 
 // Engines past the first have fewer than 256 edge entries and take only the
 // low bits of their entry fields. Commit keeps every entry below the engine's

@@ -1,6 +1,8 @@
 // Assertions bound into the top level on the beats that return as accumulations.
 
-module ajk_beat_checker (
+module ajk_beat_checker #(
+    parameter integer CLU_ENGINES = 3
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        seq_rd_valid,
@@ -15,6 +17,11 @@ module ajk_beat_checker (
 `include "ajk_defs.vh"
 
     localparam integer COUNT_W = 8;
+
+    // SUPPORTED ENGINE COUNTS
+    if (CLU_ENGINES < 1 || CLU_ENGINES > AJK_MAX_ENGINES) begin : g_engines_out_of_range
+        $error("CLU_ENGINES = %0d, supported values are 1 to %0d", CLU_ENGINES, AJK_MAX_ENGINES);
+    end
 
     default clocking cb @(posedge clk);
     endclocking
@@ -62,7 +69,9 @@ module ajk_beat_checker (
 
 endmodule
 
-bind ajk_top ajk_beat_checker u_beat_checker (
+bind ajk_top ajk_beat_checker #(
+    .CLU_ENGINES(CLU_ENGINES)
+) u_beat_checker (
     .clk         (clk),
     .rst_n       (core_rst_n),
     .seq_rd_valid(seq_rd_valid),

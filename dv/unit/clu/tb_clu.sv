@@ -182,7 +182,7 @@ module tb_clu #(
     function automatic int code_commit();
         int code;
         int passes;
-        ajk_dpi_reset(LANES, 1, 1);
+        ajk_dpi_reset(LANES, 1, 1, CLU_ENGINES);
         void'(ajk_dpi_reg_write(
             AJK_REG_GEOMETRY, code_l | (code_m << 4) | (code_rows << 8) | (code_cols << 12), 4'hF, 1
         ));
