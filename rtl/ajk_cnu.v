@@ -29,6 +29,7 @@ module ajk_cnu #(
 `include "ajk_defs.vh"
 
     localparam integer LLR_W   = AJK_LLR_W;
+    localparam integer MAG_W   = AJK_LLR_W - 1;
     localparam integer POST_W  = AJK_POST_W;
     localparam integer SLOT_W  = AJK_SLOT_W;
     localparam integer SLOTS   = AJK_MAX_SLOTS;
@@ -37,15 +38,13 @@ module ajk_cnu #(
     localparam integer MSG_W   = LANES * LLR_W;
     localparam integer WB_W    = AJK_ENTRY_W + AJK_PWORD_W + AJK_GROT_W + AJK_ROT_W;
 
-    localparam integer            LLR_MIN = -AJK_LLR_MAX;
-    localparam signed [POST_W:0]  EXT_MAX = AJK_LLR_MAX[POST_W:0];
-    localparam signed [POST_W:0]  EXT_MIN = LLR_MIN[POST_W:0];
-    localparam signed [LLR_W-1:0] LLR_POS = AJK_LLR_MAX[LLR_W-1:0];
-    localparam signed [LLR_W-1:0] LLR_NEG = LLR_MIN[LLR_W-1:0];
+    localparam [POST_W:0]         EXT_MAX = AJK_LLR_MAX[POST_W:0];
+    localparam [MAG_W-1:0]        MAG_MAX = AJK_LLR_MAX[MAG_W-1:0];
 
     genvar lane;
     genvar word;
     genvar slot;
+    genvar op;
 
     // BEAT DECODE
     wire                   cnu_plain_in;
@@ -67,26 +66,34 @@ module ajk_cnu #(
                                msg_beat_tag[AJK_TAG_GROT_LSB+:AJK_GROT_W],
                                msg_beat_tag[AJK_TAG_LROT_LSB+:AJK_ROT_W]};
 
-    // Side, check word and type only matter to the cluster unit.
+    // Side, check word and cluster pass only matter to the cluster unit.
     assign cnu_unused_tag   = ^{msg_beat_tag[AJK_TAG_SIDE],
                                 msg_beat_tag[AJK_TAG_WORD],
-                                msg_beat_tag[AJK_TAG_TYPE_LSB+:AJK_TYPE_W]};
+                                msg_beat_tag[AJK_TAG_CPASS_LSB+:AJK_CPASS_W]};
 
     // EXTRINSIC INPUT STAGE
-    // The subtraction works straight from the ports. It relies on the message
-    // unit driving its read beats from flops.
+    // Both recursions and the slot state hold messages as a sign bit over a
+    // 9-bit magnitude, so no fold takes an absolute value on its way in or
+    // negates its result on its way out. The value is unchanged because every
+    // message here lies in [-511, 511]. Both differences are formed at once to
+    // keep the negation off the input path, which runs straight from the ports
+    // and relies on the message unit driving its read beats from flops.
     wire [MSG_W-1:0]       cnu_v_in;
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_ext
-            wire [POST_W-1:0]      post = msg_beat_post[lane*POST_W+:POST_W];
-            wire [LLR_W-1:0]       old  = msg_beat_old0[lane*LLR_W+:LLR_W];
-            wire signed [POST_W:0] diff = {post[POST_W-1], post} -
-                                          {{(POST_W - LLR_W + 1) {old[LLR_W-1]}}, old};
+            wire [POST_W-1:0] post = msg_beat_post[lane*POST_W+:POST_W];
+            wire [LLR_W-1:0]  old  = msg_beat_old0[lane*LLR_W+:LLR_W];
+            wire [POST_W:0]   post_ext = {post[POST_W-1], post};
+            wire [POST_W:0]   old_ext  = {{(POST_W - LLR_W + 1) {old[LLR_W-1]}}, old};
+            wire [POST_W:0]   up       = post_ext - old_ext;
+            wire [POST_W:0]   down     = old_ext - post_ext;
+            wire              negative = up[POST_W];
+            wire [POST_W:0]   distance = negative ? down : up;
 
-            assign cnu_v_in[lane*LLR_W+:LLR_W] = (diff > EXT_MAX) ? LLR_POS :
-                                                 (diff < EXT_MIN) ? LLR_NEG :
-                                                 diff[LLR_W-1:0];
+            assign cnu_v_in[lane*LLR_W+:LLR_W] = {negative,
+                                                  (distance > EXT_MAX) ? MAG_MAX :
+                                                                         distance[MAG_W-1:0]};
         end
     endgenerate
 
@@ -146,20 +153,13 @@ module ajk_cnu #(
     // FORWARD RECURSION
     reg  [MSG_W-1:0]       cnu_fwd_acc;          // fold of the slots before the one in EXT
     wire [MSG_W-1:0]       cnu_fwd_next;
+    wire [MSG_W-1:0]       cnu_fwd_step;
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_fwd
-            wire [LLR_W-1:0] v_k = cnu_v_ext[lane*LLR_W+:LLR_W];
-            wire [LLR_W-1:0] f_k = cnu_fwd_acc[lane*LLR_W+:LLR_W];
-            wire [LLR_W-1:0] fwd_step;
-
-            ajk_boxplus u_boxplus (
-                .box_a  (f_k),
-                .box_b  (v_k),
-                .box_out(fwd_step)
-            );
-
-            assign cnu_fwd_next[lane*LLR_W+:LLR_W] = cnu_first_ext ? v_k : fwd_step;
+            assign cnu_fwd_next[lane*LLR_W+:LLR_W] = cnu_first_ext ?
+                                                     cnu_v_ext[lane*LLR_W+:LLR_W] :
+                                                     cnu_fwd_step[lane*LLR_W+:LLR_W];
         end
     endgenerate
 
@@ -277,7 +277,8 @@ module ajk_cnu #(
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_sign_f
             wire [LLR_W-1:0] f = cnu_f_mux[lane*LLR_W+:LLR_W];
 
-            assign cnu_fs_mux[lane*LLR_W+:LLR_W] = cnu_emit_syndrome[lane] ? -f : f;
+            assign cnu_fs_mux[lane*LLR_W+:LLR_W] = {f[MAG_W] ^ cnu_emit_syndrome[lane],
+                                                    f[MAG_W-1:0]};
         end
     endgenerate
 
@@ -320,6 +321,8 @@ module ajk_cnu #(
     // BACKWARD RECURSION AND COMBINE
     reg  [MSG_W-1:0]       cnu_bwd_acc;          // fold of the slots after the one in RD
     wire [MSG_W-1:0]       cnu_bwd_next;
+    wire [MSG_W-1:0]       cnu_bwd_step;
+    wire [MSG_W-1:0]       cnu_both;
     wire [MSG_W-1:0]       cnu_new_mux;
 
     generate
@@ -328,30 +331,118 @@ module ajk_cnu #(
             wire [LLR_W-1:0] f_k = cnu_fs_rd[lane*LLR_W+:LLR_W];
             wire [LLR_W-1:0] b_k = cnu_bwd_acc[lane*LLR_W+:LLR_W];
             wire             negate = cnu_syndrome_rd[lane];
-            wire [LLR_W-1:0] bwd_step;
-            wire [LLR_W-1:0] both;
-            wire [LLR_W-1:0] only_b;
-            wire [LLR_W-1:0] neither;
+            wire [LLR_W-1:0] only_b = {b_k[MAG_W] ^ negate, b_k[MAG_W-1:0]};
+            wire [LLR_W-1:0] neither = {negate, MAG_MAX};
+            wire [LLR_W-1:0] chosen;
 
-            ajk_boxplus u_boxplus_bwd (
-                .box_a  (v_k),
-                .box_b  (b_k),
-                .box_out(bwd_step)
-            );
+            assign cnu_bwd_next[lane*LLR_W+:LLR_W] = cnu_b_empty_rd ? v_k :
+                                                     cnu_bwd_step[lane*LLR_W+:LLR_W];
 
-            ajk_boxplus u_boxplus_mu (
-                .box_a  (f_k),
-                .box_b  (b_k),
-                .box_out(both)
-            );
+            assign chosen = cnu_f_empty_rd ? (cnu_b_empty_rd ? neither : only_b) :
+                                             (cnu_b_empty_rd ? f_k : cnu_both[lane*LLR_W+:LLR_W]);
 
-            assign only_b  = negate ? -b_k : b_k;
-            assign neither = negate ? LLR_NEG : LLR_POS;
+            // back to two's complement, where a negative zero reads as zero
+            assign cnu_new_mux[lane*LLR_W+:LLR_W] = chosen[MAG_W] ?
+                                                    -{1'b0, chosen[MAG_W-1:0]} :
+                                                    {1'b0, chosen[MAG_W-1:0]};
+        end
+    endgenerate
 
-            assign cnu_bwd_next[lane*LLR_W+:LLR_W] = cnu_b_empty_rd ? v_k : bwd_step;
-            assign cnu_new_mux[lane*LLR_W+:LLR_W]  = cnu_f_empty_rd ?
-                                                     (cnu_b_empty_rd ? neither : only_b) :
-                                                     (cnu_b_empty_rd ? f_k : both);
+    // BOXPLUS ON SIGN AND MAGNITUDE
+    // The three folds of a lane (forward, backward and the combine of F with
+    // B) share this body. The magnitude is min - (corr(|a - b|) - corr(a + b)),
+    // which never leaves [0, min], so no clipping is needed.
+    //
+    // The table is zero from 22 on, so only the low five bits of each
+    // distance are formed by a subtractor. The high four bits are compared
+    // for equality or a step of one, and the final subtraction of the loss
+    // selects a precomputed decrement of the bits above the third. Together these keep
+    // every long carry chain out of the recursions.
+    localparam integer LOW_W  = 5;
+    localparam integer HIGH_W = MAG_W - LOW_W;
+
+    generate
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_box
+            for (op = 0; op < 3; op = op + 1) begin : g_op
+                wire [LLR_W-1:0]  box_a = (op == 0) ? cnu_fwd_acc[lane*LLR_W+:LLR_W] :
+                                          (op == 1) ? cnu_v_rd[lane*LLR_W+:LLR_W] :
+                                                      cnu_fs_rd[lane*LLR_W+:LLR_W];
+                wire [LLR_W-1:0]  box_b = (op == 0) ? cnu_v_ext[lane*LLR_W+:LLR_W] :
+                                                      cnu_bwd_acc[lane*LLR_W+:LLR_W];
+                wire [MAG_W-1:0]  mag_a = box_a[MAG_W-1:0];
+                wire [MAG_W-1:0]  mag_b = box_b[MAG_W-1:0];
+                wire [LOW_W-1:0]  low_a = mag_a[LOW_W-1:0];
+                wire [LOW_W-1:0]  low_b = mag_b[LOW_W-1:0];
+                wire [HIGH_W-1:0] high_a = mag_a[MAG_W-1:LOW_W];
+                wire [HIGH_W-1:0] high_b = mag_b[MAG_W-1:LOW_W];
+
+                // low parts, bit LOW_W is the borrow or carry
+                wire [LOW_W:0]    low_a_minus_b = {1'b0, low_a} - {1'b0, low_b};
+                wire [LOW_W:0]    low_b_minus_a = {1'b0, low_b} - {1'b0, low_a};
+                wire [LOW_W:0]    low_sum = {1'b0, low_a} + {1'b0, low_b};
+
+                // high parts
+                wire              high_equal  = (high_a == high_b);
+                wire              high_a_next = ({1'b0, high_a} == {1'b0, high_b} + 1'b1);
+                wire              high_b_next = ({1'b0, high_b} == {1'b0, high_a} + 1'b1);
+                wire              high_a_less = (high_a < high_b);
+                wire              high_zero   = (high_a == {HIGH_W{1'b0}}) &&
+                                                (high_b == {HIGH_W{1'b0}});
+
+                // order and distances below 32
+                wire              a_smaller = high_a_less || (high_equal && low_a_minus_b[LOW_W]);
+                wire              near_a_minus_b = low_a_minus_b[LOW_W] ? high_a_next : high_equal;
+                wire              near_b_minus_a = low_b_minus_a[LOW_W] ? high_b_next : high_equal;
+                wire [MAG_W-1:0]  mag_min = a_smaller ? mag_a : mag_b;
+                wire [MAG_W-4:0]  top_min_less = a_smaller ? mag_a[MAG_W-1:3] - 1'b1 :
+                                                             mag_b[MAG_W-1:3] - 1'b1;
+
+                // correction terms
+                wire [2:0]        corr_sum;
+                wire [2:0]        corr_a_minus_b;
+                wire [2:0]        corr_b_minus_a;
+                wire [2:0]        corr_diff;
+                wire [2:0]        loss;
+                wire [3:0]        low_out;
+                wire [MAG_W-1:0]  mag_out;
+
+                ajk_corr #(
+                    .WIDTH(LOW_W + 1)
+                ) u_corr_sum (
+                    .corr_distance(low_sum),
+                    .corr_value   (corr_sum)
+                );
+
+                ajk_corr #(
+                    .WIDTH(LOW_W)
+                ) u_corr_a_minus_b (
+                    .corr_distance(low_a_minus_b[LOW_W-1:0]),
+                    .corr_value   (corr_a_minus_b)
+                );
+
+                ajk_corr #(
+                    .WIDTH(LOW_W)
+                ) u_corr_b_minus_a (
+                    .corr_distance(low_b_minus_a[LOW_W-1:0]),
+                    .corr_value   (corr_b_minus_a)
+                );
+
+                assign corr_diff = near_a_minus_b ? corr_a_minus_b :
+                                   near_b_minus_a ? corr_b_minus_a : 3'd0;
+                assign loss      = corr_diff - (high_zero ? corr_sum : 3'd0);
+
+                // min - loss
+                assign low_out = {1'b0, mag_min[2:0]} - {1'b0, loss};
+                assign mag_out = {low_out[3] ? top_min_less : mag_min[MAG_W-1:3], low_out[2:0]};
+
+                if (op == 0) begin : g_fwd_step
+                    assign cnu_fwd_step[lane*LLR_W+:LLR_W] = {box_a[MAG_W] ^ box_b[MAG_W], mag_out};
+                end else if (op == 1) begin : g_bwd_step
+                    assign cnu_bwd_step[lane*LLR_W+:LLR_W] = {box_a[MAG_W] ^ box_b[MAG_W], mag_out};
+                end else begin : g_both
+                    assign cnu_both[lane*LLR_W+:LLR_W] = {box_a[MAG_W] ^ box_b[MAG_W], mag_out};
+                end
+            end
         end
     endgenerate
 
