@@ -8,13 +8,23 @@ set_clock_uncertainty -setup 35 [get_clocks clk]
 set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # PORT TIMING
-# Every port has its own minimum and maximum delay. The maximum leaves the
-# block 70 % of the period on each side. The minimum is the shortest delay
-# that the neighbouring logic is assumed to add outside the block, which the
-# hold checks at the ports rest on.
+# Every port has its own minimum and maximum delay, all relative to clk.
+
+# Inputs are launched by flops of the neighbouring block, which may spend up
+# to 30 % of the period in clock-to-output and wiring.
 set input_max_delay  [expr {0.30 * $clock_period}]
+
+# The earliest input change is a neighbouring flop's clock-to-output with no
+# logic after it, about 5 % of the period, and hold at the ports rests on it.
 set input_min_delay  [expr {0.05 * $clock_period}]
+
+# Outputs go to flops of the neighbouring block, which keeps 30 % of the
+# period for its wiring, input logic and setup.
 set output_max_delay [expr {0.30 * $clock_period}]
+
+# The neighbouring block's shortest path from an output to its flop, less
+# that flop's hold time, is taken as 2 % of the period. A small figure keeps
+# the hold check at the outputs close to a direct flop-to-flop connection.
 set output_min_delay [expr {0.02 * $clock_period}]
 
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]

@@ -1,0 +1,132 @@
+#!/usr/bin/env python3
+import argparse
+import re
+import sys
+
+ROUTE_LINES = {
+    "violations": re.compile(r"^violations (\d+)$"),
+    "routed": re.compile(r"^routed ([01])$"),
+}
+SIGNOFF_LINES = {
+    "setup": re.compile(r"^setup (\w+) (-?\d+(?:\.\d+)?)$"),
+    "hold": re.compile(r"^hold (\w+) (-?\d+(?:\.\d+)?)$"),
+    "unrouted": re.compile(r"^unrouted (\d+)$"),
+    "cells": re.compile(r"^cells (\d+)$"),
+    "macros": re.compile(r"^macros (\d+)$"),
+    "area": re.compile(r"^area (\d+(?:\.\d+)?)$"),
+}
+SECTIONS = {
+    "route": ["route", "end"],
+    "signoff": ["timing", "routing", "cells", "end"],
+}
+
+
+def read_report(path, kind, patterns, problems):
+    """Returns (key, groups) for every line; every line must parse and every section must be there."""
+    entries = []
+    seen = []
+    try:
+        with open(path) as report:
+            lines = report.read().splitlines()
+    except OSError as error:
+        problems.append(f"{path}: cannot be read ({error.strerror})")
+        return entries
+    for number, line in enumerate(lines, 1):
+        if line.startswith("section "):
+            seen.append(line.split(" ", 1)[1])
+            continue
+        for key, pattern in patterns.items():
+            match = pattern.match(line)
+            if match:
+                entries.append((key, match.groups()))
+                break
+        else:
+            problems.append(f"{path}:{number}: unparsed line '{line}'")
+    for section in SECTIONS[kind]:
+        if section not in seen:
+            problems.append(f"{path}: section {section} is missing")
+    if seen and seen[-1] != "end":
+        problems.append(f"{path}: the report does not end with its end section")
+    return entries
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--corners", required=True)
+    parser.add_argument("route_report")
+    parser.add_argument("signoff_report")
+    parser.add_argument("equivalence_status")
+    args = parser.parse_args()
+
+    problems = []
+    corners = args.corners.split()
+    if not corners:
+        problems.append("no corner named")
+
+    # ROUTER
+    route = read_report(args.route_report, "route", ROUTE_LINES, problems)
+    route_values = {key: groups[0] for key, groups in route}
+    for key in ROUTE_LINES:
+        if key not in route_values:
+            problems.append(f"{args.route_report}: no {key} line")
+    if route_values.get("violations", "0") != "0":
+        problems.append(f"router DRC violations: {route_values['violations']}")
+    if route_values.get("routed", "1") != "1":
+        problems.append("the router left the design unrouted")
+
+    # SIGN-OFF
+    signoff = read_report(args.signoff_report, "signoff", SIGNOFF_LINES, problems)
+    slacks = {}
+    values = {}
+    for key, groups in signoff:
+        if key in ("setup", "hold"):
+            slacks[(key, groups[0])] = float(groups[1])
+        else:
+            values[key] = groups[0]
+    for corner in corners:
+        for check in ("setup", "hold"):
+            if (check, corner) not in slacks:
+                problems.append(f"{args.signoff_report}: no {check} slack at corner {corner}")
+            elif slacks[(check, corner)] < 0:
+                problems.append(f"negative {check} slack at corner {corner}: {slacks[(check, corner)]} ps")
+    for check, corner in slacks:
+        if corner not in corners:
+            problems.append(f"{args.signoff_report}: corner {corner} was not asked for")
+    for key in ("unrouted", "cells", "macros", "area"):
+        if key not in values:
+            problems.append(f"{args.signoff_report}: no {key} line")
+    if values.get("unrouted", "0") != "0":
+        problems.append(f"unrouted nets: {values['unrouted']}")
+    if values.get("cells") == "0":
+        problems.append("the layout holds no cells")
+
+    # EQUIVALENCE
+    try:
+        with open(args.equivalence_status) as status_file:
+            status = status_file.read().splitlines()
+    except OSError as error:
+        status = []
+        problems.append(f"{args.equivalence_status}: cannot be read ({error.strerror})")
+    if status and status != ["equivalence pass"]:
+        problems.append(f"{args.equivalence_status}: {' '.join(status) or 'empty'}")
+    elif not status and not any(args.equivalence_status in problem for problem in problems):
+        problems.append(f"{args.equivalence_status}: empty")
+
+    # SUMMARY
+    for (check, corner), slack in sorted(slacks.items()):
+        print(f"layout: worst {check} slack at {corner}: {slack:.2f} ps")
+    for key in ("cells", "macros", "area", "unrouted"):
+        if key in values:
+            print(f"layout: {key}: {values[key]}")
+    if "violations" in route_values:
+        print(f"layout: router DRC violations: {route_values['violations']}")
+    if status:
+        print(f"layout: {' '.join(status)}")
+    for problem in problems:
+        print(f"layout check: {problem}")
+    print("layout check: " + ("failed" if problems else "passed"))
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,36 @@
+AJK_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM      = asap7
+export DESIGN_NAME  ?= ajk_top
+export SDC_FILE      = $(AJK_SYN_DIR)/ajk.sdc
+
+# CELLS AND MACROS
+# Synthesis maps to all three threshold voltages, so layout loads them all.
+export ASAP7_USE_VT  = RVT LVT SLVT
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER        = WC
+export CORNERS       = WC BC
+export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.55
+export MACRO_PLACE_HALO  = 2 2
+
+# Hold is repaired against the fast corner with a margin of 10 ps, the hold
+# uncertainty of the SDC, so that the routed parasitics do not undo it.
+export HOLD_SLACK_MARGIN  = 10
+export SETUP_SLACK_MARGIN = 0
+
+# REPORT HOOKS
+export POST_DETAIL_ROUTE_TCL = $(AJK_SYN_DIR)/route_report.tcl
+export POST_FINAL_REPORT_TCL = $(AJK_SYN_DIR)/signoff_report.tcl
