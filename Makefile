@@ -52,3 +52,4 @@ include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 include tools/synth.mk
+include tools/pnr.mk
