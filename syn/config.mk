@@ -31,6 +31,7 @@ export MACRO_PLACE_HALO  = 2 2
 export HOLD_SLACK_MARGIN  = 10
 export SETUP_SLACK_MARGIN = 0
 
-# REPORT HOOKS
+# HOOKS
+export POST_CTS_TCL          = $(AJK_SYN_DIR)/cts_hold.tcl
 export POST_DETAIL_ROUTE_TCL = $(AJK_SYN_DIR)/route_report.tcl
 export POST_FINAL_REPORT_TCL = $(AJK_SYN_DIR)/signoff_report.tcl
