@@ -26,8 +26,8 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
 
-# Hold is repaired against the fast corner with a margin of 10 ps, the hold
-# uncertainty of the SDC, so that the routed parasitics do not undo it.
+# Hold is over-repaired by 10 ps so that the parasitics of the routed wires
+# do not undo it.
 export HOLD_SLACK_MARGIN  = 10
 export SETUP_SLACK_MARGIN = 0
 
