@@ -9,6 +9,8 @@ SYNTH_SDC        ?= syn/ajk.sdc
 SYNTH_DIR        ?= $(BUILD)/synth/$(SYNTH_TOP)
 SYNTH_THREADS    ?= $(JOBS)
 SYNTH_PARAMS     ?=
+SYNTH_STAGES     ?=
+SYNTH_BLACKBOX   ?=
 
 # slow corner of every threshold voltage, the primary one first
 SYNTH_CELL_LIBS   = $(foreach vt,$(SYNTH_VTS), \
@@ -32,6 +34,7 @@ synth:
 	SYNTH_OUT_DIR=$(SYNTH_DIR) SYNTH_THREADS=$(SYNTH_THREADS) \
 	SYNTH_LIBS="$(strip $(SYNTH_CELL_LIBS))" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
 	SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_DEFINES="AJK_RAM_MACROS=1" SYNTH_PARAMS="$(SYNTH_PARAMS)" \
+	SYNTH_STAGES="$(SYNTH_STAGES)" SYNTH_BLACKBOX="$(SYNTH_BLACKBOX)" \
 	  $(SYNTH) --run-record $(SYNTH_DIR)/run.json tools/synth.tcl > $(SYNTH_DIR)/synth.log 2>&1; \
 	  status=$$?; if [ $$status -ne 0 ]; then tail -n 20 $(SYNTH_DIR)/synth.log; \
 	  echo "synth: synthesis exited with $$status"; exit 1; fi

@@ -23,6 +23,8 @@ set dont_use   [setting SYNTH_DONT_USE none]
 set defines    [setting SYNTH_DEFINES none]
 set params     [setting SYNTH_PARAMS none]
 set threads    [setting SYNTH_THREADS 2]
+set stages     [setting SYNTH_STAGES none]
+set blackboxes [setting SYNTH_BLACKBOX none]
 
 set_thread_count $threads
 
@@ -70,10 +72,21 @@ if {$params ne "none"} {
         lappend rtl_options -parameter $param
     }
 }
+if {$blackboxes ne "none"} {
+    foreach module $blackboxes {
+        lappend rtl_options -blackbox $module
+    }
+}
 read_rtl {*}$rtl_options {*}$sources
 
 read_sdc $sdc
-synthesize
+
+# The inner stages guide eqcheck and leave the netlist as it is.
+if {$stages ne "none"} {
+    synthesize -stages $stages
+} else {
+    synthesize
+}
 
 # REPORTS
 # The sections below are what the summary reads, so their headers must stay.

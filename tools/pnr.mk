@@ -1,0 +1,148 @@
+LAYPNR        ?= laypnr
+PNR_UNITS     ?= ajk_cnu ajk_msg
+PNR_TOP       ?= ajk_cnu
+PNR_PARAMS    ?= $(or $(PNR_PARAMS_$(PNR_TOP)),LANES=4)
+
+# The RAM wrapper picks macros by depth times width but rounds a behavioural
+# array up to a power-of-two depth, which synthesis refuses past 4,096 bits.
+# At six lanes every array of the message unit lies clear of that gap.
+PNR_PARAMS_ajk_msg = LANES=6
+PNR_CORES     ?= 3
+PNR_CONFIG    ?= syn/config.mk
+PNR_DIR        = $(BUILD)/pnr/$(PNR_TOP)
+PNR_FLOW_DIR   = $(abspath $(PNR_DIR)/flow)
+PNR_NETLIST    = $(abspath $(PNR_DIR)/synth/$(PNR_TOP).v)
+PNR_RESULTS    = $(PNR_FLOW_DIR)/results/asap7/$(PNR_TOP)/base
+PNR_REPORTS    = $(PNR_FLOW_DIR)/reports/asap7/$(PNR_TOP)/base
+PNR_CORNERS    = WC BC
+
+# eqcheck refuses inputs in its working folder, so they go one folder below it.
+PNR_EQ_DIR     = $(abspath $(PNR_DIR)/equiv)
+PNR_EQ_IN      = $(PNR_EQ_DIR)/in
+PNR_EQ_WALL   ?= 1800
+
+# the routed netlist against the slow-corner libraries that synthesis used
+PNR_EQ_LIBS    = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+
+.PHONY: pnr pnr-unit pnr-synth pnr-layout pnr-equiv pnr-check
+
+# Every unit is laid out in turn, and the target fails if any one fails.
+pnr:
+	@failed=""; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_TOP=$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed on$$failed"; exit 1; fi; \
+	echo "pnr: passed on $(PNR_UNITS)"
+
+pnr-unit:
+	$(MAKE) --no-print-directory pnr-synth
+	$(MAKE) --no-print-directory pnr-layout
+	-$(MAKE) --no-print-directory pnr-equiv
+	$(MAKE) --no-print-directory pnr-check
+
+# SYNTHESIS
+pnr-synth:
+	@rm -rf $(PNR_EQ_IN)/stages
+	@mkdir -p $(PNR_EQ_IN)
+	$(MAKE) --no-print-directory synth SYNTH_TOP=$(PNR_TOP) SYNTH_PARAMS="$(PNR_PARAMS)" \
+	  SYNTH_DIR=$(PNR_DIR)/synth SYNTH_THREADS=$(PNR_CORES) SYNTH_STAGES=$(PNR_EQ_IN)/stages
+
+# LAYOUT
+# One make call of the flow redoes every stage, which is what a sign-off run wants.
+pnr-layout:
+	@test -f $(PNR_NETLIST) || { echo "pnr: no netlist $(PNR_NETLIST)"; exit 1; }
+	@rm -rf $(PNR_FLOW_DIR)
+	@mkdir -p $(PNR_FLOW_DIR)
+	@echo "pnr: $(PNR_TOP) ($(PNR_PARAMS)), log in $(PNR_DIR)/layout.log"
+	@$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	  WORK_HOME=$(PNR_FLOW_DIR) DESIGN_NAME=$(PNR_TOP) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) finish \
+	  > $(PNR_DIR)/layout.log 2>&1; \
+	  status=$$?; if [ $$status -ne 0 ]; then tail -n 30 $(PNR_DIR)/layout.log; \
+	  echo "pnr: layout exited with $$status"; exit 1; fi
+
+# EQUIVALENCE
+# The routed netlist is proved against gatesyn's word-level reference of the
+# same RTL, guided by the stages of pnr-synth. The result goes to a status file
+# that the layout check reads, so that a failed proof still ends make pnr there.
+pnr-equiv:
+	@mkdir -p $(PNR_EQ_IN)
+	@rm -f $(PNR_EQ_DIR)/status
+	@echo "equivalence fail" > $(PNR_EQ_DIR)/status
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "pnr-equiv: no routed netlist"; exit 1; }
+	@cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_IN)/routed.v
+	$(SYNTH) ref --top $(PNR_TOP) $(foreach p,$(PNR_PARAMS),-G $(p)) -DAJK_RAM_MACROS=1 \
+	  $(foreach lib,$(SYNTH_MACRO_LIBS),--lib $(lib)) --findings $(PNR_EQ_IN)/findings.txt \
+	  -o $(PNR_EQ_IN)/ref.v -f $(SYNTH_FILE_LIST) > $(PNR_EQ_DIR)/ref.log 2>&1
+	@{ echo "input_paths:"; \
+	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
+	   echo "verilog_design1_top: '$(PNR_TOP)'"; \
+	   echo "verilog_design2_top: '$(PNR_TOP)'"; \
+	   echo "liberty_files: [$(subst $(eval) ,$(strip ,) ,$(foreach lib,$(PNR_EQ_LIBS),'$(lib)'))]"; \
+	   echo "mode: replace"; \
+	   echo "golden_x: free"; \
+	   echo "coarse_cells: true"; \
+	   echo "clock: ['clk']"; \
+	   echo "hints: ['in/stages']"; \
+	   echo "budget_wall_s: $(PNR_EQ_WALL)"; \
+	   echo "report_json: equiv.json"; \
+	   echo "log_file: equiv.log"; } > $(PNR_EQ_DIR)/job.yaml
+	@cd $(PNR_EQ_DIR) && $(EQUIV) --config job.yaml > run.log 2>&1; \
+	  status=$$?; tail -n 5 run.log; \
+	  if [ $$status -eq 0 ]; then echo "equivalence pass" > status; \
+	  else echo "equivalence fail $$status" > status; fi; \
+	  echo "pnr-equiv: eqcheck exited with $$status"; exit $$status
+
+# CHECK
+pnr-check:
+	python3 syn/check_layout.py --corners "$(PNR_CORNERS)" \
+	  $(PNR_REPORTS)/5_route_summary.rpt $(PNR_REPORTS)/6_signoff.rpt $(PNR_EQ_DIR)/status
+
+# GATE-LEVEL SIMULATION
+# The full block is synthesized with the RAM wrapper kept as a black box, so
+# the arrays run as the wrapper's behavioural model, because the platform's
+# RAM macros come without simulation models. The testbench then runs on the
+# netlist from unknown values with the kit's cell models and no timing.
+GL_TOP        = ajk_top
+GL_DIR        = $(BUILD)/gl
+GL_TEST      ?= decode_gross
+GL_SEED      ?= 2101
+GL_MODEL_DIR  = $(ASAP7_DIR)/verilog/stdcell
+GL_RVT_MODELS = $(wildcard $(GL_MODEL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)
+
+.PHONY: gl gl-synth gl-sim
+
+gl:
+	$(MAKE) --no-print-directory gl-synth
+	$(MAKE) --no-print-directory gl-sim
+
+gl-synth:
+	$(MAKE) --no-print-directory synth SYNTH_TOP=$(GL_TOP) SYNTH_DIR=$(GL_DIR)/synth \
+	  SYNTH_BLACKBOX=ajk_ram_sp
+
+# The kit ships models of its regular cells only. The low and super-low
+# threshold copies are the same logic under other names, so they are made by
+# renaming the cells. Their table primitives are shared, and the include
+# guards of the models keep them defined once. The
+# testbench sets the top's parameters, which the netlist lacks, so its
+# module header gets them back with the values it was built for.
+gl-sim:
+	@test -f $(GL_DIR)/synth/$(GL_TOP).v || { echo "gl: no netlist"; exit 1; }
+	@test -n "$(GL_RVT_MODELS)" || { echo "gl: no cell models in $(GL_MODEL_DIR)"; exit 1; }
+	@mkdir -p $(GL_DIR)/cells
+	@cp $(GL_RVT_MODELS) $(GL_DIR)/cells/
+	@for vt in L SL; do for model in $(GL_RVT_MODELS); do \
+	  sed -e "s/_75t_R\b/_75t_$$vt/g" $$model \
+	    > $(GL_DIR)/cells/$$vt.$$(basename $$model); \
+	done; done
+	@sed -e '0,/^module $(GL_TOP) *(/s//module $(GL_TOP) #(parameter integer LANES = 121, parameter integer CLUSTER_ENABLE = 1, parameter integer SOFT_OUTPUT_ENABLE = 1) (/' \
+	  $(GL_DIR)/synth/$(GL_TOP).v > $(GL_DIR)/$(GL_TOP).v
+	@grep -q '^module $(GL_TOP) #(parameter integer LANES' $(GL_DIR)/$(GL_TOP).v || \
+	  { echo "gl: module header of $(GL_TOP) not found in the netlist"; exit 1; }
+	@echo "gl: $(GL_TEST) on the netlist, log in $(GL_DIR)/$(GL_TEST).log"
+	@set -o pipefail; $(SIM) -nospecify $(GL_DIR)/$(GL_TOP).v rtl/ajk_ram_sp.v $(GL_DIR)/cells/*.v \
+	  -f $(DV_TB_F) $(DV_MODEL_C) -Idv/model --top tb --seed $(GL_SEED) +TEST=$(GL_TEST) \
+	  > $(GL_DIR)/$(GL_TEST).log 2>&1; status=$$?; tail -n 5 $(GL_DIR)/$(GL_TEST).log; \
+	  if [ $$status -eq 0 ] && grep -q "^TEST PASSED $(GL_TEST)$$" $(GL_DIR)/$(GL_TEST).log; \
+	  then echo "gl: $(GL_TEST) passed on the netlist"; else echo "gl: $(GL_TEST) failed on the netlist"; exit 1; fi
