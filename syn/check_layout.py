@@ -87,6 +87,8 @@ def main():
         for check in ("setup", "hold"):
             if (check, corner) not in slacks:
                 problems.append(f"{args.signoff_report}: no {check} slack at corner {corner}")
+            elif abs(slacks[(check, corner)]) >= 1e20:
+                problems.append(f"no timed {check} path at corner {corner}")
             elif slacks[(check, corner)] < 0:
                 problems.append(f"negative {check} slack at corner {corner}: {slacks[(check, corner)]} ps")
     for check, corner in slacks:
