@@ -26,6 +26,16 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
 
+# The sequencer and the output unit take whole configuration or posterior
+# words on their ports (about 1,500 and 6,300 pins at four lanes), so their
+# dies are sized by the pins rather than the cells.
+ifeq ($(DESIGN_NAME),ajk_seq)
+export CORE_UTILIZATION  = 25
+endif
+ifeq ($(DESIGN_NAME),ajk_out)
+export CORE_UTILIZATION  = 20
+endif
+
 # Hold is over-repaired by 10 ps so that the parasitics of the routed wires
 # do not undo it.
 export HOLD_SLACK_MARGIN  = 10
