@@ -84,6 +84,8 @@ pnr-equiv:
 	   echo "golden_x: free"; \
 	   echo "coarse_cells: true"; \
 	   echo "clock: ['clk']"; \
+	   echo "reset: {rst_n: 0}"; \
+	   echo "reset_cycles: 2"; \
 	   echo "hints: ['in/stages']"; \
 	   echo "budget_wall_s: $(PNR_EQ_WALL)"; \
 	   echo "report_json: equiv.json"; \
