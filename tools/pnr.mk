@@ -1,5 +1,5 @@
 LAYPNR        ?= laypnr
-PNR_UNITS     ?= ajk_cnu ajk_msg
+PNR_UNITS     ?= ajk_cnu ajk_msg ajk_seq ajk_vnu ajk_out
 PNR_TOP       ?= ajk_cnu
 PNR_PARAMS    ?= $(or $(PNR_PARAMS_$(PNR_TOP)),LANES=4)
 
