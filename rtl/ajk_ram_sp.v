@@ -22,7 +22,9 @@ module ajk_ram_sp #(
 
 `ifdef AJK_RAM_MACROS
     localparam integer MACRO_MIN  = 4096;  // bits, smaller arrays stay in flops
-    localparam integer USE_MACROS = (DEPTH * WIDTH > MACRO_MIN) ? 1 : 0;
+    // The behavioural array is rounded up to the address range, so that size
+    // is the one the flops would take.
+    localparam integer USE_MACROS = ((1 << ADDR_W) * WIDTH > MACRO_MIN) ? 1 : 0;
 `else
     localparam integer USE_MACROS = 0;
 `endif
