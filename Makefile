@@ -19,28 +19,30 @@ CHECK_BUILDS      := $(BUILDS) engines1 engines4
 PARAMS_engines1   := -GCLU_ENGINES=1
 PARAMS_engines4   := -GCLU_ENGINES=4
 
-.PHONY: all lint lint-verilator lint-slang test elab model clean
+.PHONY: all lint test elab model clean
 
 all: lint test elab
 
-# LINT
-lint: lint-verilator lint-slang
+# LINT, every build side by side
+lint:
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix lint-verilator-,$(CHECK_BUILDS)) \
+	  $(addprefix lint-slang-,$(CHECK_BUILDS))
+	@echo "lint: Verilator and slang clean on $(CHECK_BUILDS)"
 
-lint-verilator:
-	$(foreach b,$(CHECK_BUILDS),verilator --lint-only -Wall -Irtl/include rtl/lint_waivers.vlt \
-	  -f $(RTL_F) --top-module $(TOP) $(PARAMS_$(b)) && ) true
-	@echo "lint verilator: clean on $(CHECK_BUILDS)"
+lint-verilator-%:
+	@verilator --lint-only -Wall -Irtl/include rtl/lint_waivers.vlt -f $(RTL_F) --top-module $(TOP) \
+	  $(PARAMS_$*) && echo "lint verilator $*: clean"
 
-lint-slang:
-	$(foreach b,$(CHECK_BUILDS),slang -Irtl/include -f $(RTL_F) --top $(TOP) $(PARAMS_$(b)) -Wextra && ) true
-	@echo "lint slang: clean on $(CHECK_BUILDS)"
+lint-slang-%:
+	@slang -Irtl/include -f $(RTL_F) --top $(TOP) $(PARAMS_$*) -Wextra -Werror -q && echo "lint slang $*: clean"
 
 # STRUCTURAL CHECK
-elab: $(addprefix elab-,$(CHECK_BUILDS))
+elab:
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix elab-,$(CHECK_BUILDS))
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
-	$(call ELAB_CHECK,$(TOP),$(RTL_F)) $(PARAMS_$*) > $(BUILD)/elab/elab_$*.log 2>&1; \
+	@$(call ELAB_CHECK,$(TOP),$(RTL_F)) $(PARAMS_$*) > $(BUILD)/elab/elab_$*.log 2>&1; \
 	  status=$$?; tail -n 20 $(BUILD)/elab/elab_$*.log; \
 	  if [ $$status -eq 0 ]; then echo "elab $*: no latch, loop, undriven or multiply driven net"; fi; \
 	  exit $$status
