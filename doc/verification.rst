@@ -52,9 +52,7 @@ group               samples
 
 Types per pass are computed in the testbench from the committed
 configuration and the build's ``CLU_ENGINES``, with the grouping rule of the
-algorithm notes (section Passes and schedules). The testbench takes ``CLU_ENGINES`` from the plusarg
-``+CLU_ENGINES=n`` and assumes 3, the parameter's default, without it. A
-build with another engine count must pass the plusarg.
+algorithm notes (section Passes and schedules).
 
 The abort bins are judged from the ports. A job has left the input buffer
 when it is the oldest job without a result, or the second oldest while the

@@ -133,8 +133,7 @@ class ajk_coverage;
 
   function new(ajk_env env);
     this.env = env;
-    engines  = 3;
-    void'($value$plusargs("CLU_ENGINES=%d", engines));
+    engines  = env.engines;
     cg_config = new();
     cg_outcome = new();
     cg_abort = new();
