@@ -25,6 +25,7 @@ package ajk_tb_pkg;
   `include "ajk_tests_decode.svh"
   `include "ajk_tests_control.svh"
   `include "ajk_tests_accuracy.svh"
+  `include "ajk_tests_review.svh"
 
   function automatic ajk_test ajk_make_test(string name, ajk_env env);
     ajk_code code;
@@ -50,6 +51,7 @@ package ajk_tb_pkg;
     ajk_test_enable_mid_packet enable_mid_packet;
     ajk_test_reconfig_soft_waiting reconfig_soft_waiting;
     ajk_test_reset_traffic reset_traffic;
+    ajk_test_review_fold2_engines review_fold2_engines;
     case (name)
       "reg_access": begin
         reg_access = new(env);
@@ -254,6 +256,10 @@ package ajk_tb_pkg;
       "accuracy", "accuracy_reduced": begin
         ajk_test_accuracy accuracy = new(name, env);
         return accuracy;
+      end
+      "review_fold2_engines": begin
+        review_fold2_engines = new(env);
+        return review_fold2_engines;
       end
       default: return null;
     endcase
