@@ -52,6 +52,7 @@ package ajk_tb_pkg;
     ajk_test_reconfig_soft_waiting reconfig_soft_waiting;
     ajk_test_reset_traffic reset_traffic;
     ajk_test_review_fold2_engines review_fold2_engines;
+    ajk_test_review_row_pairs review_row_pairs;
     case (name)
       "reg_access": begin
         reg_access = new(env);
@@ -260,6 +261,10 @@ package ajk_tb_pkg;
       "review_fold2_engines": begin
         review_fold2_engines = new(env);
         return review_fold2_engines;
+      end
+      "review_row_pairs": begin
+        review_row_pairs = new(env);
+        return review_row_pairs;
       end
       default: return null;
     endcase

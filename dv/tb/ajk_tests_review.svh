@@ -56,3 +56,59 @@ class ajk_test_review_fold2_engines extends ajk_test;
     end
   endtask
 endclass
+
+// Random codes of three and four block rows, some of them plain, whose types are sorted by
+// row pair so that full and partial passes on different row pairs run back to back.
+class ajk_test_review_row_pairs extends ajk_test;
+  function new(ajk_env env);
+    super.new("review_row_pairs", env);
+  endfunction
+
+  static function ajk_code random_code(string name);
+    ajk_code c;
+    int found[$][6];
+    forever begin
+      int l = $urandom_range(6, 2);
+      int m = $urandom_range(6, 1);
+      int rows = $urandom_range(4, 3);
+      int cols = $urandom_range(5, 2);
+      int want = $urandom_range(10, 3);
+      c = new(name);
+      if (l * m * rows > 144 || l * m * cols > 288) continue;
+      c.set_geometry(l, m, rows, cols);
+      for (int r = 0; r < rows; r++) begin
+        int d = $urandom_range(8, 2);
+        for (int k = 0; k < d; k++)
+        c.add_slot(r, $urandom_range(cols - 1, 0), $urandom_range(l - 1, 0), $urandom_range(m - 1, 0
+                   ));
+      end
+      if (c.commit_error(1) != AJK_ERR_NONE) continue;
+      c.candidate_types(found);
+      if (found.size() < 3) continue;
+      found.shuffle();
+      found.sort() with (item[0] * 4 + item[1]);
+      foreach (found[n]) ajk_codes::try_type(c, found[n], want);
+      if (c.type_count < 3) continue;
+      for (int g = 0; g < 8; g++) c.prior[g] = $urandom_range(80, 8);
+      c.iter_cap = $urandom_range(16, 4);
+      c.damping  = $urandom_range(8, 0);
+      c.layered  = $urandom_range(1, 0);
+      return c;
+    end
+  endfunction
+
+  virtual task body();
+    if (!env.cluster_built) return;
+    for (int n = 0; n < 6; n++) begin
+      ajk_code code = random_code($sformatf("row_pairs_%0d", n));
+      $display("[%0d] %s", env.cycle(), code.describe());
+      for (int t = 0; t < code.type_count; t++)
+      $display("  type %0d: rows %0d %0d, slots %0d %0d / %0d %0d, weights %0d %0d", t,
+               code.type_row1[t], code.type_row2[t], code.type_s1a[t], code.type_s1b[t],
+               code.type_s2a[t], code.type_s2b[t], code.type_w_rem[t], code.type_w_pair[t]);
+      $display("  flooding passes of %0d engines, types each: %s", env.engines,
+               code.pass_text(env.engines));
+      decode_random(code, 5, 2_000, 30_000);
+    end
+  endtask
+endclass
