@@ -53,6 +53,7 @@ package ajk_tb_pkg;
     ajk_test_reset_traffic reset_traffic;
     ajk_test_review_fold2_engines review_fold2_engines;
     ajk_test_review_row_pairs review_row_pairs;
+    ajk_test_review_abort_fold2 review_abort_fold2;
     case (name)
       "reg_access": begin
         reg_access = new(env);
@@ -265,6 +266,10 @@ package ajk_tb_pkg;
       "review_row_pairs": begin
         review_row_pairs = new(env);
         return review_row_pairs;
+      end
+      "review_abort_fold2": begin
+        review_abort_fold2 = new(env);
+        return review_abort_fold2;
       end
       default: return null;
     endcase

@@ -112,3 +112,32 @@ class ajk_test_review_row_pairs extends ajk_test;
     end
   endtask
 endclass
+
+// Aborts at every cycle offset across the first iterations of a code whose passes fold into two
+// words, so that the stop lands on every beat of a pass, on both sides of the word boundary.
+class ajk_test_review_abort_fold2 extends ajk_test_abort;
+  function new(ajk_env env);
+    super.new("review_abort_fold2", env, "fold2");
+  endfunction
+
+  virtual task body();
+    ajk_job job;
+    if (!env.cluster_built) return;
+    env.set_backpressure(100);
+    code = ajk_test_review_fold2_engines::base("abort_fold2", 12);
+    ajk_test_review_fold2_engines::add_types(code, 4);
+    code.iter_cap = 40;
+    for (int layered = 0; layered < 2; layered++) begin
+      code.layered = layered;
+      env.program_ok(code);
+      $display("%s, passes %s", code.describe(), code.pass_text(env.engines));
+      for (int offset = 8; offset < 200; offset += 2) begin
+        job = job_with_iterations(code, 12, 100_000, 1);
+        job.expect_aborted = 1;
+        abort_at_offset(job, offset, job.tag);
+        env.wait_drained();
+        check_reach(job);
+      end
+    end
+  endtask
+endclass
