@@ -54,6 +54,7 @@ package ajk_tb_pkg;
     ajk_test_review_fold2_engines review_fold2_engines;
     ajk_test_review_row_pairs review_row_pairs;
     ajk_test_review_abort_fold2 review_abort_fold2;
+    ajk_test_review_commit_then_job review_commit_then_job;
     case (name)
       "reg_access": begin
         reg_access = new(env);
@@ -270,6 +271,10 @@ package ajk_tb_pkg;
       "review_abort_fold2": begin
         review_abort_fold2 = new(env);
         return review_abort_fold2;
+      end
+      "review_commit_then_job": begin
+        review_commit_then_job = new(env);
+        return review_commit_then_job;
       end
       default: return null;
     endcase

@@ -141,3 +141,61 @@ class ajk_test_review_abort_fold2 extends ajk_test_abort;
     end
   endtask
 endclass
+
+// A packet that waits at the input while the configuration is committed is taken in the first
+// cycle that ENABLE is 1, so its first read beats follow the last pass-table write closely.
+class ajk_test_review_commit_then_job extends ajk_test;
+  function new(ajk_env env);
+    super.new("review_commit_then_job", env);
+  endfunction
+
+  task commit_with_waiting_job(ajk_code code);
+    bit [11:0] addr[$];
+    bit [31:0] data[$];
+    bit [1:0] resp;
+    ajk_job job;
+    if (env.enabled) env.set_enable(0);
+    wait_idle();
+    code.reg_image(addr, data);
+    foreach (addr[n]) env.expect_write(addr[n], data[n], 0, "while idle and disabled");
+    if (env.model.load(code) != 0) begin
+      fail($sformatf("%s: the model rejects the code", code.name));
+      return;
+    end
+    job = job_with_iterations(code, 3, 30_000);
+    env.synd.gap_pct = 0;
+    fork
+      env.send(job);
+      begin
+        env.wait_cycles(3);
+        env.axil.write(AJK_REG_CTRL, 32'h1, resp);
+      end
+    join
+    if (resp != 2'd0) fail($sformatf("%s: commit answered %0d", code.name, resp));
+    env.enabled = 1;
+    env.active  = code;
+    $display("[%0d] %s: first beat %0d cycles after the commit response", env.cycle(), code.name,
+             int'(job.first_beat_cycle) - int'(env.cycle()));
+    env.wait_drained();
+  endtask
+
+  virtual task body();
+    ajk_code codes[$];
+    env.set_backpressure(100);
+    codes.push_back(ajk_codes::gross(12));
+    if (env.cluster_built) begin
+      ajk_code fold2 = ajk_test_review_fold2_engines::base("commit_fold2", 12);
+      ajk_test_review_fold2_engines::add_types(fold2, 4);
+      fold2.iter_cap = 12;
+      codes.push_back(ajk_codes::three_type(12));
+      codes.push_back(ajk_codes::pass_break(12));
+      codes.push_back(fold2);
+    end
+    foreach (codes[n]) begin
+      ajk_code layered = codes[n].copy({codes[n].name, "_layered"});
+      layered.layered = 1;
+      commit_with_waiting_job(codes[n]);
+      commit_with_waiting_job(layered);
+    end
+  endtask
+endclass
