@@ -15,8 +15,9 @@ PARAMS_no_cluster := -GCLUSTER_ENABLE=0
 PARAMS_no_soft    := -GSOFT_OUTPUT_ENABLE=0
 
 # Engine counts besides the default, not shipped, checked by lint and elab too
-CHECK_BUILDS      := $(BUILDS) engines1 engines4
+CHECK_BUILDS      := $(BUILDS) engines1 engines2 engines4
 PARAMS_engines1   := -GCLU_ENGINES=1
+PARAMS_engines2   := -GCLU_ENGINES=2
 PARAMS_engines4   := -GCLU_ENGINES=4
 
 .PHONY: all lint test elab model clean

@@ -12,11 +12,12 @@ DV_MODEL_C      := dv/model/ajk_model.c dv/model/ajk_model_float.c dv/model/ajk_
 # "all" in the test list means the shipped builds. The engine builds are not shipped and run
 # only where a row names them.
 DV_BUILDS       := default no_cluster no_soft
-DV_ENGINE_BUILDS := engines1 engines4
+DV_ENGINE_BUILDS := engines1 engines2 engines4
 DV_PARAMS_default    :=
 DV_PARAMS_no_cluster := $(call SIM_PARAM,CLUSTER_ENABLE=0)
 DV_PARAMS_no_soft    := $(call SIM_PARAM,SOFT_OUTPUT_ENABLE=0)
 DV_PARAMS_engines1   := $(call SIM_PARAM,CLU_ENGINES=1)
+DV_PARAMS_engines2   := $(call SIM_PARAM,CLU_ENGINES=2)
 DV_PARAMS_engines4   := $(call SIM_PARAM,CLU_ENGINES=4)
 
 DV_COMMA := ,

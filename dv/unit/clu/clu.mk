@@ -11,7 +11,7 @@ CLU_SEED_RANDOM_STATE := 3
 CLU_RUNS := nominal:$(CLU_SEED_NOMINAL) alternate:$(CLU_SEED_ALTERNATE) random_state:$(CLU_SEED_RANDOM_STATE)
 
 # Every run repeats for each engine count (make test-clu CLU_ENGINE_COUNTS=3 for one).
-CLU_ENGINE_COUNTS ?= 1 3 4
+CLU_ENGINE_COUNTS ?= 1 2 3 4
 
 CLU_SIM = $(SIM) -f $(CLU_DIR)/clu.f $(CLU_MODEL_C) --top tb_clu
 
