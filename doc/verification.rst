@@ -229,24 +229,28 @@ feature.
      - tests
      - cover points
    * - grouping of the types of one row pair into flooding passes
-     - **to be filled in at integration**
+     - ``cluster_two_types``, ``cluster_three_types``,
+       ``cluster_cross_row_passes``, ``cluster_pass_break``,
+       ``review_row_pairs``, ``random_cluster_codes``, in the builds ``default``, ``no_soft``, ``engines1``, ``engines2`` and ``engines4``
      - ``cg_config.cp_pass_types.*``, ``cp_pass_count.*``
    * - an engine idle in a pass (its planes masked)
-     - **to be filled in at integration**
+     - ``cluster_idle_engine`` from a random initial state, in the builds ``default``, ``no_soft``, ``engines1``, ``engines2`` and ``engines4``
      - ``cg_config.cp_engine_idle.idle``
-   * - results independent of ``CLU_ENGINES`` (1, 3 and 4, both
-       schedules)
-     - **to be filled in at integration**
+   * - results independent of ``CLU_ENGINES`` (1 to 4, both schedules)
+     - every cluster test in the builds ``default``, ``no_soft``, ``engines1``, ``engines2`` and ``engines4``,
+       each against the one model, ``layered_three_types``, and the
+       model self-test (``make test``), which decodes every cluster case
+       with 1 to 4 engines
      - none (compared across builds)
    * - four-type code, two passes with three engines and one with four
-     - **to be filled in at integration**
+     - ``latency_four_types``, ``cluster_idle_engine``
      - none
    * - ``STORAGE`` counted per engine, so a configuration can commit with
        more engines and fail with fewer
-     - **to be filled in at integration**
+     - ``commit_rules`` in every build, and the model self-test
      - none
    * - ``ID.CLU_ENGINES``
-     - **to be filled in at integration**
+     - ``reg_access`` in every build
      - none
 
 Design review findings
@@ -254,8 +258,6 @@ Design review findings
 
 Finding n of the first review is written 1.n here, and of the second review
 2.n. The findings of the cluster engines change keep their numbers, 13 to 19.
-Their tests are named by the design review and are not yet in the test list,
-so the rows marked below cover nothing until the integrator confirms them.
 
 =======  ==============================  ==========================================
 finding  tests                           cover points
@@ -282,30 +284,23 @@ finding  tests                           cover points
          ``commit_rules``
 1.12     ``latency``                     none
 2.1      ``cluster_self_mirror``         ``cg_config.cp_self_mirror.yes``
-2.2      ``latency_two_types`` (a known  none
-         issue)
+2.2      ``latency_two_types``           none
 2.3      ``lift_max``, ``commit_rules``  ``cg_config.cp_lift.lift_max``,
                                          ``fold_two``
 2.4      ``abort_wrong_tag``,            ``cg_abort.cp_abort.wrong_tag``, ``late``
          ``abort_after_final``
-13       **to be confirmed**:            ``cg_config.cp_pass_types.three``,
-         ``layered_three_types``,        ``cp_engine_idle.all_busy``
-         ``cluster_three_types``
+13       ``layered_three_types``,        ``cg_config.cp_pass_types.three``,
+         ``cluster_three_types``         ``cp_engine_idle.all_busy``
 14       ``latency_two_types``,          none
-         **to be confirmed**:
          ``latency_three_types``
-15       **to be confirmed**:            ``cg_config.cp_engine_idle.all_busy``
-         ``latency_three_types``,
+15       ``latency_three_types``,        ``cg_config.cp_engine_idle.all_busy``
          ``latency_four_types``
 16       ``make lint``, ``make elab``    none
-17       **to be confirmed**:            ``cg_config.cp_engine_idle.idle``
-         ``cluster_idle_engine``
+17       ``cluster_idle_engine``         ``cg_config.cp_engine_idle.idle``
 18       ``latency_two_types``,          none
-         **to be confirmed**:
          ``latency_three_types``
 19       ``cluster_self_mirror``,        ``cg_config.cp_self_mirror.yes``
          ``cluster_weights``,
-         **to be confirmed**:
          ``cluster_weights_pass``
 =======  ==============================  ==========================================
 
