@@ -27,19 +27,32 @@ export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
 
 # The sequencer and the output unit take whole configuration or posterior
-# words on their ports (about 1,500 and 6,300 pins at four lanes), so their
-# dies are sized by the pins rather than the cells.
+# words on their ports (about 1,500 and 6,300 pins at four lanes), and the
+# host unit drives the whole configuration (about 7,600 pins at 32 lanes), so
+# their dies are sized by the pins rather than the cells.
 ifeq ($(DESIGN_NAME),ajk_seq)
 export CORE_UTILIZATION  = 25
 endif
 ifeq ($(DESIGN_NAME),ajk_out)
 export CORE_UTILIZATION  = 20
 endif
+ifeq ($(DESIGN_NAME),ajk_host)
+export CORE_UTILIZATION  = 12
+endif
 
 # Hold is over-repaired by 10 ps so that the parasitics of the routed wires
 # do not undo it.
 export HOLD_SLACK_MARGIN  = 10
 export SETUP_SLACK_MARGIN = 0
+
+# Share of new cells that the second hold repair may add (percent). The host
+# unit's die is sized by its pins, so its clock tree reaches the registers
+# about 320 ps after the ports, and each of its 4,000 registers fed straight
+# from an input needs a chain of hold buffers.
+export AJK_HOLD_BUFFER_PERCENT = 40
+ifeq ($(DESIGN_NAME),ajk_host)
+export AJK_HOLD_BUFFER_PERCENT = 100
+endif
 
 # HOOKS
 export POST_CTS_TCL          = $(AJK_SYN_DIR)/cts_hold.tcl
