@@ -1,5 +1,5 @@
 LAYPNR        ?= laypnr
-PNR_UNITS     ?= ajk_cnu ajk_msg ajk_seq ajk_vnu ajk_out
+PNR_UNITS     ?= ajk_cnu ajk_msg ajk_seq ajk_vnu ajk_out ajk_host ajk_clu
 PNR_TOP       ?= ajk_cnu
 PNR_PARAMS    ?= $(or $(PNR_PARAMS_$(PNR_TOP)),LANES=4)
 
@@ -7,6 +7,10 @@ PNR_PARAMS    ?= $(or $(PNR_PARAMS_$(PNR_TOP)),LANES=4)
 # array up to a power-of-two depth, which synthesis refuses past 4,096 bits.
 # At six lanes every array of the message unit lies clear of that gap.
 PNR_PARAMS_ajk_msg = LANES=6
+
+# The commit walk of the host unit counts lanes in a field that is at least
+# six bits wide, so the unit elaborates from 32 lanes up.
+PNR_PARAMS_ajk_host = LANES=32
 PNR_CORES     ?= 3
 PNR_CONFIG    ?= syn/config.mk
 PNR_DIR        = $(BUILD)/pnr/$(PNR_TOP)
@@ -87,6 +91,7 @@ pnr-equiv:
 	   echo "reset: {rst_n: 0}"; \
 	   echo "reset_cycles: 2"; \
 	   echo "hints: ['in/stages']"; \
+	   echo "threads: $(PNR_CORES)"; \
 	   echo "budget_wall_s: $(PNR_EQ_WALL)"; \
 	   echo "report_json: equiv.json"; \
 	   echo "log_file: equiv.log"; } > $(PNR_EQ_DIR)/job.yaml
@@ -138,7 +143,7 @@ gl-sim:
 	  sed -e "s/_75t_R\b/_75t_$$vt/g" $$model \
 	    > $(GL_DIR)/cells/$$vt.$$(basename $$model); \
 	done; done
-	@sed -e '0,/^module $(GL_TOP) *(/s//module $(GL_TOP) #(parameter integer LANES = 121, parameter integer CLUSTER_ENABLE = 1, parameter integer SOFT_OUTPUT_ENABLE = 1) (/' \
+	@sed -e '0,/^module $(GL_TOP) *(/s//module $(GL_TOP) #(parameter integer LANES = 121, parameter integer CLUSTER_ENABLE = 1, parameter integer SOFT_OUTPUT_ENABLE = 1, parameter integer CLU_ENGINES = 3) (/' \
 	  $(GL_DIR)/synth/$(GL_TOP).v > $(GL_DIR)/$(GL_TOP).v
 	@grep -q '^module $(GL_TOP) #(parameter integer LANES' $(GL_DIR)/$(GL_TOP).v || \
 	  { echo "gl: module header of $(GL_TOP) not found in the netlist"; exit 1; }
