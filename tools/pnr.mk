@@ -3,11 +3,6 @@ PNR_UNITS     ?= ajk_cnu ajk_msg ajk_seq ajk_vnu ajk_out ajk_host ajk_clu
 PNR_TOP       ?= ajk_cnu
 PNR_PARAMS    ?= $(or $(PNR_PARAMS_$(PNR_TOP)),LANES=4)
 
-# The RAM wrapper picks macros by depth times width but rounds a behavioural
-# array up to a power-of-two depth, which synthesis refuses past 4,096 bits.
-# At six lanes every array of the message unit lies clear of that gap.
-PNR_PARAMS_ajk_msg = LANES=6
-
 # The commit walk of the host unit counts lanes in a field that is at least
 # six bits wide, so the unit elaborates from 32 lanes up.
 PNR_PARAMS_ajk_host = LANES=32
