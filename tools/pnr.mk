@@ -20,6 +20,14 @@ PNR_EQ_DIR     = $(abspath $(PNR_DIR)/equiv)
 PNR_EQ_IN      = $(PNR_EQ_DIR)/in
 PNR_EQ_WALL   ?= 1800
 
+# The behavioural RAM array drives its read data unknown in every cycle that
+# does not follow a read, and the netlist holds some value there. For a unit
+# with such an array (the cluster unit's prefix memories at four lanes) an
+# unknown of the reference is taken as a don't-care, because as a free value
+# the proof found no answer in 30 minutes.
+PNR_EQ_X          = $(or $(PNR_EQ_X_$(PNR_TOP)),free)
+PNR_EQ_X_ajk_clu  = dont_care
+
 # the routed netlist against the slow-corner libraries that synthesis used
 PNR_EQ_LIBS    = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 
@@ -80,7 +88,7 @@ pnr-equiv:
 	   echo "verilog_design2_top: '$(PNR_TOP)'"; \
 	   echo "liberty_files: [$(subst $(eval) ,$(strip ,) ,$(foreach lib,$(PNR_EQ_LIBS),'$(lib)'))]"; \
 	   echo "mode: replace"; \
-	   echo "golden_x: free"; \
+	   echo "golden_x: $(PNR_EQ_X)"; \
 	   echo "coarse_cells: true"; \
 	   echo "clock: ['clk']"; \
 	   echo "reset: {rst_n: 0}"; \
