@@ -47,8 +47,8 @@ export SETUP_SLACK_MARGIN = 0
 
 # Share of new cells that the second hold repair may add (percent). The host
 # unit's die is sized by its pins, so its clock tree reaches the registers
-# about 320 ps after the ports, and each of its 4,000 registers fed straight
-# from an input needs a chain of hold buffers.
+# about 320 ps after the ports, and the registers loaded from its inputs
+# through little logic need chains of hold buffers (about 32,000 in all).
 export AJK_HOLD_BUFFER_PERCENT = 40
 ifeq ($(DESIGN_NAME),ajk_host)
 export AJK_HOLD_BUFFER_PERCENT = 100
