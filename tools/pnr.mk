@@ -1,12 +1,11 @@
 LAYPNR        ?= laypnr
-PNR_UNITS     ?= ajk_cnu ajk_msg ajk_seq ajk_vnu ajk_out
+PNR_UNITS     ?= ajk_cnu ajk_msg ajk_seq ajk_vnu ajk_out ajk_host ajk_clu
 PNR_TOP       ?= ajk_cnu
 PNR_PARAMS    ?= $(or $(PNR_PARAMS_$(PNR_TOP)),LANES=4)
 
-# The RAM wrapper picks macros by depth times width but rounds a behavioural
-# array up to a power-of-two depth, which synthesis refuses past 4,096 bits.
-# At six lanes every array of the message unit lies clear of that gap.
-PNR_PARAMS_ajk_msg = LANES=6
+# The commit walk of the host unit pads its lane index to the 7-bit lane
+# count, and the padding has a negative width below 32 lanes.
+PNR_PARAMS_ajk_host = LANES=32
 PNR_CORES     ?= 3
 PNR_CONFIG    ?= syn/config.mk
 PNR_DIR        = $(BUILD)/pnr/$(PNR_TOP)
@@ -20,6 +19,14 @@ PNR_CORNERS    = WC BC
 PNR_EQ_DIR     = $(abspath $(PNR_DIR)/equiv)
 PNR_EQ_IN      = $(PNR_EQ_DIR)/in
 PNR_EQ_WALL   ?= 1800
+
+# The behavioural RAM array drives its read data unknown in every cycle that
+# does not follow a read, and the netlist holds some value there. For a unit
+# with such an array (the cluster unit's prefix memories at four lanes) an
+# unknown of the reference is taken as a don't-care, because as a free value
+# the proof found no answer in 30 minutes.
+PNR_EQ_X          = $(or $(PNR_EQ_X_$(PNR_TOP)),free)
+PNR_EQ_X_ajk_clu  = dont_care
 
 # the routed netlist against the slow-corner libraries that synthesis used
 PNR_EQ_LIBS    = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
@@ -81,12 +88,13 @@ pnr-equiv:
 	   echo "verilog_design2_top: '$(PNR_TOP)'"; \
 	   echo "liberty_files: [$(subst $(eval) ,$(strip ,) ,$(foreach lib,$(PNR_EQ_LIBS),'$(lib)'))]"; \
 	   echo "mode: replace"; \
-	   echo "golden_x: free"; \
+	   echo "golden_x: $(PNR_EQ_X)"; \
 	   echo "coarse_cells: true"; \
 	   echo "clock: ['clk']"; \
 	   echo "reset: {rst_n: 0}"; \
 	   echo "reset_cycles: 2"; \
 	   echo "hints: ['in/stages']"; \
+	   echo "threads: $(PNR_CORES)"; \
 	   echo "budget_wall_s: $(PNR_EQ_WALL)"; \
 	   echo "report_json: equiv.json"; \
 	   echo "log_file: equiv.log"; } > $(PNR_EQ_DIR)/job.yaml
@@ -138,7 +146,7 @@ gl-sim:
 	  sed -e "s/_75t_R\b/_75t_$$vt/g" $$model \
 	    > $(GL_DIR)/cells/$$vt.$$(basename $$model); \
 	done; done
-	@sed -e '0,/^module $(GL_TOP) *(/s//module $(GL_TOP) #(parameter integer LANES = 121, parameter integer CLUSTER_ENABLE = 1, parameter integer SOFT_OUTPUT_ENABLE = 1) (/' \
+	@sed -e '0,/^module $(GL_TOP) *(/s//module $(GL_TOP) #(parameter integer LANES = 121, parameter integer CLUSTER_ENABLE = 1, parameter integer SOFT_OUTPUT_ENABLE = 1, parameter integer CLU_ENGINES = 3) (/' \
 	  $(GL_DIR)/synth/$(GL_TOP).v > $(GL_DIR)/$(GL_TOP).v
 	@grep -q '^module $(GL_TOP) #(parameter integer LANES' $(GL_DIR)/$(GL_TOP).v || \
 	  { echo "gl: module header of $(GL_TOP) not found in the netlist"; exit 1; }
