@@ -189,7 +189,10 @@ module ajk_host_commit #(
     reg [LANE_INDEX_W-1:0] host_commit_lane_index_q;
     reg [3:0] host_commit_lane_pos_q;
 
-    wire host_commit_lane_in_use = ({1'b0, host_commit_lane_index_q} < {{(LANE_INDEX_W + 1 - 7) {1'b0}}, cfg_lane_count});
+    // Both sides are widened to 32 bits, because the lane index is narrower
+    // than the lane count at reduced LANES.
+    wire host_commit_lane_in_use =
+        ({{(32 - LANE_INDEX_W) {1'b0}}, host_commit_lane_index_q} < {25'd0, cfg_lane_count});
     wire host_commit_lane_last = (host_commit_lane_index_q == LANE_LAST[LANE_INDEX_W-1:0]);
 
     // SLOT WALK, FETCH
