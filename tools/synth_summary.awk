@@ -1,11 +1,35 @@
 # Reads the log of tools/synth.tcl, prints the summary and exits 1 on a missed clock or a missing section.
-# The gate is the slack of the layout estimate (report_estimate), which counts the buffers that layout
-# adds. The ideal-clock slack of report_checks is printed beside it; on large designs it is timed before
-# any repair and is far below what layout reaches.
+# The gate is the slack of the layout estimate, which counts the buffers that layout adds. It is the
+# lower of two figures: the worst path of report_estimate, timed module by module, and the FLOW-040
+# result, for which gatesyn times the whole design again where modules are built once. The ideal-clock
+# slack of report_checks is printed beside it; on large designs it is timed before any repair and is
+# far below what layout reaches.
 
 function number(text) { return text ~ /^-?[0-9]+(\.[0-9]+)?([eE][-+]?[0-9]+)?$/ }
 
 /^=== SECTION / { section = $3; seen[section] = 1; next }
+
+/\[FLOW-040\]/ {
+    flow_seen = 1
+    if (match($0, /is met with -?[0-9.]+ ps to spare/)) {
+        text = substr($0, RSTART, RLENGTH)
+        split(text, word, " ")
+        whole_slack = word[4]
+    } else if (match($0, /is missed by -?[0-9.]+ ps/)) {
+        text = substr($0, RSTART, RLENGTH)
+        split(text, word, " ")
+        whole_slack = -word[4]
+    }
+    next
+}
+/\[FLOW-046\] the latest path runs from / {
+    text = $0
+    sub(/^.*the latest path runs from /, "", text)
+    sub(/,? by a timing.*$/, "", text)
+    sub(/;.*$/, "", text)
+    whole_path = text
+    next
+}
 
 section == "results" && $1 == "cells" { cells = $2 }
 section == "results" && $1 == "registers" { registers = $2 }
@@ -44,17 +68,24 @@ END {
         print "synth: no timed path in the layout estimate"
         status = 1
     }
+    if (!flow_seen || !number(whole_slack)) {
+        print "synth: the FLOW-040 result could not be read"
+        status = 1
+    }
     if (!number(ideal_slack) || ideal_slack + 0 >= 1e29 || ideal_start == "" || ideal_end == "") {
         print "synth: no timed path in the ideal-clock timing"
         status = 1
     }
-    print "worst setup slack, layout estimate:   " estimate_slack " ps"
-    print "worst path, layout estimate:          " estimate_path
+    gate_slack = estimate_slack
+    if (number(whole_slack) && whole_slack + 0 < gate_slack + 0) gate_slack = whole_slack
+    print "worst setup slack, layout estimate:   " gate_slack " ps"
+    print "  by module (report_estimate):        " estimate_slack " ps, " estimate_path
+    print "  whole design (FLOW-040):            " whole_slack " ps, " whole_path
     print "worst setup slack, ideal clock:       " ideal_slack " ps"
     print "worst path, ideal clock:              " ideal_start " -> " ideal_end
     print "cells:                                " cells " (" registers " registers)"
     print "area:                                 " area " um2"
-    if (status == 0 && estimate_slack + 0 < 0) {
+    if (status == 0 && gate_slack + 0 < 0) {
         print "synth: the clock is missed"
         status = 1
     }
