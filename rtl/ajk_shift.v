@@ -18,26 +18,33 @@ module ajk_shift #(
     localparam integer LANE_STAGES = 4;
 
     // AMOUNTS
+    // Room left before the wrap, negative when the amount passes it. A lane goes
+    // down while its position is below the room, which is j + b < m without an
+    // adder in every lane. The inverse amount N - g leaves a room of g itself
+    // (N for g = 0), so the inverse room takes no subtraction behind it.
     wire [6:0] group_amount;
     wire [3:0] lane_amount;
+    wire [7:0] group_room;
+    wire [4:0] lane_room;
     wire [6:0] group_wrap;
     wire [3:0] lane_wrap;
 
     generate
         if (INVERSE != 0) begin : g_inverse_amount
-            assign group_amount = (shift_group == 7'd0) ? 7'd0 : cfg_lane_count - shift_group;
-            assign lane_amount  = (shift_lane == 4'd0) ? 4'd0 : cfg_lift_m - shift_lane;
+            wire group_zero = (shift_group == 7'd0);
+            wire lane_zero = (shift_lane == 4'd0);
+
+            assign group_amount = group_zero ? 7'd0 : cfg_lane_count - shift_group;
+            assign lane_amount  = lane_zero ? 4'd0 : cfg_lift_m - shift_lane;
+            assign group_room   = {1'b0, group_zero ? cfg_lane_count : shift_group};
+            assign lane_room    = {1'b0, lane_zero ? cfg_lift_m : shift_lane};
         end else begin : g_forward_amount
             assign group_amount = shift_group;
             assign lane_amount  = shift_lane;
+            assign group_room   = {1'b0, cfg_lane_count} - {1'b0, group_amount};
+            assign lane_room    = {1'b0, cfg_lift_m} - {1'b0, lane_amount};
         end
     endgenerate
-
-    // Room left before the wrap, negative when the amount passes it. A lane goes
-    // down while its position is below the room, which is j + b < m without an
-    // adder in every lane.
-    wire [7:0] group_room = {1'b0, cfg_lane_count} - {1'b0, group_amount};
-    wire [4:0] lane_room = {1'b0, cfg_lift_m} - {1'b0, lane_amount};
 
     assign group_wrap = group_room[6:0];
     assign lane_wrap  = lane_room[3:0];
