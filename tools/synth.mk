@@ -9,6 +9,11 @@ SYNTH_SDC        ?= syn/ajk.sdc
 SYNTH_DIR        ?= $(BUILD)/synth/$(SYNTH_TOP)
 SYNTH_THREADS    ?= $(JOBS)
 SYNTH_PARAMS     ?=
+# Share of the period that synthesis builds for under its layout estimate. At the
+# full period it trades all spare time for area and leaves paths 200 to 270 ps
+# short before buffering; at 0.85 the netlist meets the clock before buffering
+# too, for about 0.6 % more area.
+SYNTH_AIM        ?= 0.85
 
 # slow corner of every threshold voltage, the primary one first
 SYNTH_CELL_LIBS   = $(foreach vt,$(SYNTH_VTS), \
@@ -31,7 +36,7 @@ synth:
 	@SYNTH_TOP=$(SYNTH_TOP) SYNTH_FILE_LIST=$(SYNTH_FILE_LIST) SYNTH_SDC=$(SYNTH_SDC) \
 	SYNTH_OUT_DIR=$(SYNTH_DIR) SYNTH_THREADS=$(SYNTH_THREADS) \
 	SYNTH_LIBS="$(strip $(SYNTH_CELL_LIBS))" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
-	SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_DEFINES="AJK_RAM_MACROS=1" SYNTH_PARAMS="$(SYNTH_PARAMS)" \
+	SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_DEFINES="AJK_RAM_MACROS=1" SYNTH_PARAMS="$(SYNTH_PARAMS)" SYNTH_AIM="$(SYNTH_AIM)" \
 	  $(SYNTH) --run-record $(SYNTH_DIR)/run.json tools/synth.tcl > $(SYNTH_DIR)/synth.log 2>&1; \
 	  status=$$?; if [ $$status -ne 0 ]; then tail -n 20 $(SYNTH_DIR)/synth.log; \
 	  echo "synth: synthesis exited with $$status"; exit 1; fi

@@ -23,6 +23,7 @@ set dont_use   [setting SYNTH_DONT_USE none]
 set defines    [setting SYNTH_DEFINES none]
 set params     [setting SYNTH_PARAMS none]
 set threads    [setting SYNTH_THREADS 2]
+set aim        [setting SYNTH_AIM none]
 
 set_thread_count $threads
 
@@ -73,6 +74,12 @@ if {$params ne "none"} {
 read_rtl {*}$rtl_options {*}$sources
 
 read_sdc $sdc
+
+# A share of the period below 1 makes synthesis build for that share under its
+# layout estimate, so that the netlist keeps a margin before any buffering.
+if {$aim ne "none"} {
+    set_layout_estimate -figures [list aim $aim]
+}
 synthesize
 
 # REPORTS

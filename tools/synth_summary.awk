@@ -47,6 +47,13 @@ section == "estimate" && /^Path from .* slack -?[0-9.]+$/ {
     estimate_paths++
 }
 
+section == "estimate" && /^Module .*: period / && period == "" {
+    for (i = 1; i < NF; i++) if ($i == "period") { period = $(i + 1); sub(/,$/, "", period) }
+}
+section == "estimate" && /^Figures / && aim == "" {
+    for (i = 1; i < NF; i++) if ($i == "aim") aim = $(i + 1)
+}
+
 section == "worst_slack" && /^worst setup slack / { ideal_slack = $4 }
 section == "paths" && /^Endpoint / && ideal_end == "" { ideal_end = $2; sub(/,$/, "", ideal_end) }
 section == "paths" && /^Startpoint / && ideal_start == "" { ideal_start = $2; sub(/,$/, "", ideal_start) }
@@ -68,6 +75,10 @@ END {
         print "synth: no timed path in the layout estimate"
         status = 1
     }
+    if (!number(period) || !number(aim)) {
+        print "synth: the period or the aim of the layout estimate could not be read"
+        status = 1
+    }
     if (!flow_seen || !number(whole_slack)) {
         print "synth: the FLOW-040 result could not be read"
         status = 1
@@ -76,10 +87,13 @@ END {
         print "synth: no timed path in the ideal-clock timing"
         status = 1
     }
-    gate_slack = estimate_slack
+    # The per-module paths are needed by the aimed share of the period. What the
+    # aim leaves unused is added back, so both figures count against the period.
+    module_slack = estimate_slack + (1 - aim) * period
+    gate_slack = module_slack
     if (number(whole_slack) && whole_slack + 0 < gate_slack + 0) gate_slack = whole_slack
     print "worst setup slack, layout estimate:   " gate_slack " ps"
-    print "  by module (report_estimate):        " estimate_slack " ps, " estimate_path
+    print "  by module (report_estimate):        " module_slack " ps (" estimate_slack " ps at an aim of " aim "), " estimate_path
     print "  whole design (FLOW-040):            " whole_slack " ps, " whole_path
     print "worst setup slack, ideal clock:       " ideal_slack " ps"
     print "worst path, ideal clock:              " ideal_start " -> " ideal_end
