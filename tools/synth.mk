@@ -11,6 +11,11 @@ SYNTH_THREADS    ?= $(JOBS)
 SYNTH_PARAMS     ?=
 SYNTH_STAGES     ?=
 SYNTH_BLACKBOX   ?=
+# Share of the period that synthesis builds for under its layout estimate. At the
+# full period it trades all spare time for area and leaves paths 200 to 270 ps
+# short before buffering; at 0.85 the netlist meets the clock before buffering
+# too, for about 0.6 % more area.
+SYNTH_AIM        ?= 0.85
 
 # slow corner of every threshold voltage, the primary one first
 SYNTH_CELL_LIBS   = $(foreach vt,$(SYNTH_VTS), \
@@ -34,7 +39,7 @@ synth:
 	SYNTH_OUT_DIR=$(SYNTH_DIR) SYNTH_THREADS=$(SYNTH_THREADS) \
 	SYNTH_LIBS="$(strip $(SYNTH_CELL_LIBS))" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
 	SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_DEFINES="AJK_RAM_MACROS=1" SYNTH_PARAMS="$(SYNTH_PARAMS)" \
-	SYNTH_STAGES="$(SYNTH_STAGES)" SYNTH_BLACKBOX="$(SYNTH_BLACKBOX)" \
+	SYNTH_STAGES="$(SYNTH_STAGES)" SYNTH_BLACKBOX="$(SYNTH_BLACKBOX)" SYNTH_AIM="$(SYNTH_AIM)" \
 	  $(SYNTH) --run-record $(SYNTH_DIR)/run.json tools/synth.tcl > $(SYNTH_DIR)/synth.log 2>&1; \
 	  status=$$?; if [ $$status -ne 0 ]; then tail -n 20 $(SYNTH_DIR)/synth.log; \
 	  echo "synth: synthesis exited with $$status"; exit 1; fi

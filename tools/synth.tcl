@@ -25,6 +25,7 @@ set params     [setting SYNTH_PARAMS none]
 set threads    [setting SYNTH_THREADS 2]
 set stages     [setting SYNTH_STAGES none]
 set blackboxes [setting SYNTH_BLACKBOX none]
+set aim        [setting SYNTH_AIM none]
 
 set_thread_count $threads
 
@@ -80,6 +81,12 @@ if {$blackboxes ne "none"} {
 read_rtl {*}$rtl_options {*}$sources
 
 read_sdc $sdc
+
+# A share of the period below 1 makes synthesis build for that share under its
+# layout estimate, so that the netlist keeps a margin before any buffering.
+if {$aim ne "none"} {
+    set_layout_estimate -figures [list aim $aim]
+}
 
 # The inner stages guide eqcheck and leave the netlist as it is.
 if {$stages ne "none"} {
