@@ -141,7 +141,15 @@ class ajk_test_abort extends ajk_test;
         code = ajk_codes::gross(40);
         env.program_ok(code);
         for (int n = 0; n < 4; n++) begin
-          job = env.random_job(code, 5_000);
+          // The first job must end well inside the 300 cycles below, so that the next one is
+          // in the core, and not still in the input buffer, when its abort arrives.
+          for (int tries = 0; tries < 400; tries++) begin
+            bit [63:0] status;
+            job = env.random_job(code, 5_000);
+            status = model_status(job);
+            if (status[AJK_RES_CONVERGED] && int'(status[AJK_RES_ITER_LSB+:AJK_ITER_W]) <= 6)
+              break;
+          end
           next = job_with_iterations(code, 40, 40_000, 1);
           next.expect_aborted = 1;
           env.res_mon.hold = 1;
