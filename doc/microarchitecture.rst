@@ -391,9 +391,10 @@ emit       ``clu_em_*`` registers
 
 We register the values that the exchange derives from the configuration,
 so that no shifter amount is computed in the datapath. The configuration is
-static while a job is in the core, and a commit takes hundreds of cycles
-before a job can start, so these registers are one cycle late without
-effect. A beat must not arrive in the cycle after the configuration changes.
+static while a job is in the core, and the first read beat of a job reaches
+the cluster unit several cycles after the commit's last write, so these
+registers are one cycle late without effect. The cluster checker asserts
+that no beat arrives in the cycle after the configuration changes.
 
 ==============================  ==========================================
 register                        value

@@ -70,7 +70,8 @@ module ajk_clu #(
 
     // DERIVED CONFIGURATION
     // Registered because the configuration is static while a job is in the core
-    // and a commit takes hundreds of cycles before a job can start.
+    // and no read beat reaches this unit in the cycle after a commit's last
+    // write (the cluster checker asserts it).
     reg  [       TYPES-1:0] clu_type_same_row;
     reg  [TYPES*GROT_W-1:0] clu_type_group_carry;  // (q·m + m) mod N
     reg  [TYPES*GROT_W-1:0] clu_type_inv_group_rot;  // (N - q·m) mod N

@@ -67,8 +67,8 @@ module ajk_clu_engine #(
     localparam integer PREFIX_W = 2 * MSG_W + 2;  // both roles with their empty flags
 
     // CONFIGURATION STAGE
-    // The configuration is static while a job is in the core and a commit takes
-    // hundreds of cycles, so the shifters run from a copy one cycle late.
+    // The configuration is static while a job is in the core and no beat arrives
+    // in the cycle after it changes, so the shifters run from a copy one cycle late.
     reg [    LIFT_W-1:0] clu_lift_m_q;
     reg [LANE_CNT_W-1:0] clu_lane_count_q;
     reg [   LANES*4-1:0] clu_lane_j_q;
