@@ -1,10 +1,14 @@
 #!/usr/bin/env bash
 # Applies each row of mutants.tsv to its own copy of the RTL and runs the row's test on it.
 # Usage: run.sh [ID ...]   (every row when no ID is given)
+#        run.sh --prove ID [NAME=VALUE ...]   (only the proof of one row, on the parameters given
+#                                             or else those of its verdict)
 #
 # The test column names a test of dv/tests/tests.list, run on its seed from the list in the
 # default build, or in the build named after a colon (decode_gross:no_cluster). verdicts.tsv
-# holds the survivors proved equivalent and the waived ones, with the reason for each.
+# gives every survivor its verdict and reason. An "equivalent" row has its proof run here
+# by prove.py, on the parameters of its proof column, and passes only when that proof passes.
+# At most two rows may be "waived". A survivor with any other verdict, or none, fails the run.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -13,6 +17,8 @@ verdicts=$root/dv/mutants/verdicts.tsv
 work=${MUTANTS_DIR:-$root/build/mutants}
 jobs=${MUTANTS_JOBS:-$(nproc)}
 export MUTANTS_TIMEOUT=${MUTANTS_TIMEOUT:-300}
+export MUTANTS_PROOF_TIMEOUT=${MUTANTS_PROOF_TIMEOUT:-900}
+export MUTANTS_ROOT=$root
 waiver_limit=2
 
 # ONE SIMULATION in a folder that holds an RTL copy, through the top-level test target
@@ -24,6 +30,23 @@ simulate() {
     echo "$status" > sim.status
 }
 export -f simulate
+
+# ONE EQUIVALENCE PROOF of the row's unit against the original, in the row's folder
+prove() {
+    local dir=$1 file=$2 status=0
+    shift 2
+    timeout $((MUTANTS_PROOF_TIMEOUT * 2 + 120)) python3 "$MUTANTS_ROOT/dv/mutants/prove.py" \
+        "$MUTANTS_ROOT" "$dir" "$file" "$dir/proof" "$@" > "$dir/proof.log" 2>&1 || status=$?
+    echo "$status" > "$dir/proof.status"
+}
+export -f prove
+
+job() {
+    local kind=$1
+    shift
+    "$kind" "$@"
+}
+export -f job
 
 # A run folder: the given RTL, and the project's testbench and make files
 prepare() {
@@ -63,7 +86,20 @@ apply() {
     echo "$target"
 }
 
+verdict_field() {
+    awk -F'\t' -v id="$1" -v column="$2" '$1 == id { print $column }' "$verdicts"
+}
+
+prove_only=
+if [[ ${1:-} == --prove ]]; then
+    prove_only=${2:?row id}
+    shift 2
+    prove_params=("$@")
+    set -- "$prove_only"
+fi
+
 # ROWS
+[[ -f $verdicts ]] || { echo "missing $verdicts"; exit 1; }
 declare -a ids=()
 declare -A row_file row_line row_test row_build row_seed row_applied
 while IFS=$'\t' read -r id file number old new test; do
@@ -80,6 +116,17 @@ while IFS=$'\t' read -r id file number old new test; do
     row_applied[$id]=$(MUTANT_OLD=$old MUTANT_NEW=$new apply "$work/$id/$file" "$number")
 done < "$table"
 
+if [[ -n $prove_only ]]; then
+    [[ -n ${row_applied[$prove_only]:-} ]] || { echo "$prove_only: no such row, or its line is gone"; exit 1; }
+    if (( ${#prove_params[@]} == 0 )); then
+        proof=$(verdict_field "$prove_only" 3)
+        [[ -n $proof && $proof != - ]] && read -r -a prove_params <<< "$proof"
+    fi
+    prove "$work/$prove_only" "${row_file[$prove_only]}" "${prove_params[@]}"
+    cat "$work/$prove_only/proof.log"
+    exit "$(cat "$work/$prove_only/proof.status")"
+fi
+
 # BASELINES: every test and build on the unchanged RTL
 declare -A baselines=()
 for id in "${ids[@]}"; do
@@ -88,17 +135,24 @@ done
 
 start=$(date +%s)
 {
+    # proofs first, as they take longest
+    for id in "${ids[@]}"; do
+        [[ -n ${row_applied[$id]} && $(verdict_field "$id" 2) == equivalent ]] || continue
+        proof=$(verdict_field "$id" 3)
+        [[ $proof == - ]] && proof=
+        echo "prove $work/$id ${row_file[$id]} $proof"
+    done
     for key in "${!baselines[@]}"; do
         prepare "$work/base.$key"
         test=${key%%.*}
         build=${key#*.}
-        echo "$work/base.$key $test $(list_seed "$test" "$build") $build"
+        echo "simulate $work/base.$key $test $(list_seed "$test" "$build") $build"
     done
     for id in "${ids[@]}"; do
         [[ -n ${row_applied[$id]} ]] || continue
-        echo "$work/$id ${row_test[$id]} ${row_seed[$id]} ${row_build[$id]}"
+        echo "simulate $work/$id ${row_test[$id]} ${row_seed[$id]} ${row_build[$id]}"
     done
-} | xargs -P "$jobs" -L 1 bash -c 'simulate "$@"' simulate
+} | xargs -P "$jobs" -L 1 bash -c 'job "$@"' job
 
 # VERDICTS
 outcome() {
@@ -112,10 +166,18 @@ outcome() {
     fi
 }
 
+# The proof's own summary line, or why there is none
+proof_result() {
+    local dir=$1
+    if [[ ! -f $dir/proof.status ]]; then echo "no proof run"
+    elif [[ $(cat "$dir/proof.status") == 0 ]]; then grep -m 1 "proof PASS" "$dir/proof.log"
+    else echo "$(grep -m 1 -E "proof|elaborate|miter|ports" "$dir/proof.log" || echo "proof crashed")"
+    fi
+}
+
 passed=0
 failed=0
 waived=0
-known=0
 for id in "${ids[@]}"; do
     where="${row_file[$id]}:${row_line[$id]}"
     key="${row_test[$id]}.${row_build[$id]}"
@@ -127,27 +189,40 @@ for id in "${ids[@]}"; do
         [[ ${row_applied[$id]} != "${row_line[$id]}" ]] && where="$where (now line ${row_applied[$id]})"
         result=$(outcome "$work/$id" "${row_test[$id]}")
     fi
-    if [[ $result == survived && -f $verdicts ]]; then
-        verdict=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$verdicts")
-        if [[ $verdict == waived ]]; then
-            waived=$((waived + 1))
-            (( waived > waiver_limit )) && verdict="waived past the limit of $waiver_limit"
-        fi
-        # an open survivor is a known issue: it is listed and does not fail the run
-        if [[ $verdict == open ]]; then
-            reason=$(awk -F'\t' -v id="$id" '$1 == id { print $3 }' "$verdicts")
-            verdict="survived, known issue: $reason"
-        fi
-        [[ -n $verdict ]] && result=$verdict
+    verdict=$(verdict_field "$id" 2)
+    reason=$(verdict_field "$id" 4)
+    ok=0
+    if [[ $result == killed ]]; then
+        ok=1
+        [[ $verdict == equivalent ]] && { result="killed, yet marked equivalent"; ok=0; }
+    elif [[ $result == survived ]]; then
+        case $verdict in
+            equivalent)
+                proof=$(proof_result "$work/$id")
+                if [[ $(cat "$work/$id/proof.status" 2>/dev/null) == 0 ]]; then
+                    result="equivalent, $proof"
+                    ok=1
+                else
+                    result="survived, marked equivalent, $proof"
+                fi
+                ;;
+            waived)
+                waived=$((waived + 1))
+                if [[ -z $reason || $reason == - ]]; then result="survived, waived without a reason"
+                elif (( waived > waiver_limit )); then result="survived, waived past the limit of $waiver_limit"
+                else
+                    result="waived: $reason"
+                    ok=1
+                fi
+                ;;
+            "") result="survived with no verdict" ;;
+            *) result="survived with no test, proof or waiver ($verdict)" ;;
+        esac
     fi
-    case $result in
-        killed | equivalent | waived) passed=$((passed + 1)) ;;
-        "survived, known issue"*) known=$((known + 1)) ;;
-        *) failed=$((failed + 1)) ;;
-    esac
+    if (( ok )); then passed=$((passed + 1)); else failed=$((failed + 1)); fi
     printf '%s %s %s\n' "$id" "$where" "$result"
 done
 echo "run time $(( $(date +%s) - start )) s on $jobs jobs"
-echo "$known known survivors"
+echo "$waived of $waiver_limit waivers used"
 echo "$passed passed, $failed failed"
 (( failed == 0 ))
