@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Draws mutant lines from the RTL units and appends their rows to mutants.tsv.
-# Usage: draw.sh COUNT SEED_NAME   (half the rows from control units, half from datapath units)
+# Usage: draw.sh COUNT SEED_NAME [CONTROL_COUNT]
+# Half the rows come from control units and half from datapath units, unless CONTROL_COUNT
+# gives the control share, so that a table that lost rows can be brought back to even halves.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -44,7 +46,7 @@ candidates() {
         [[ $code =~ ^[[:space:]]*(input|output|wire|reg|localparam|parameter|integer|genvar|for[[:space:]]*\(|\`) ]] && continue
         [[ $code =~ (assert|cover|\$display) ]] && continue
         [[ $code =~ (\ ==\ |\ !=\ |\ \&\&\ |\ \|\|\ |\ \+\ |\ -\ |1\'b1|1\'b0|\ \<\ |\ \>\ |\ \>\>\>\ |\ \&\ |\ \?\ ) ]] || continue
-        [[ -n ${drawn["$file:$number"]:-} ]] && continue
+        [[ -n ${drawn["$file:$number"]:-} || -n ${drawn_text["$file:$text"]:-} ]] && continue
         printf '%s:%s:%s\n' "$file" "$number" "$text"
     done
 }
@@ -84,13 +86,16 @@ catching_test() {
 seed_stream() { yes "$seed_name/$1" | head -c 1000000; }
 
 [[ -f $table ]] || printf 'id\tfile\tline\told\tnew\ttest\n' > "$table"
-declare -A drawn=()
-while IFS=$'\t' read -r id file number _; do
+# A row's line may have moved since its draw, so its text is matched as well as its number.
+declare -A drawn=() drawn_text=()
+while IFS=$'\t' read -r id file number old _; do
     drawn["$file:$number"]=$id
+    drawn_text["$file:$old"]=$id
 done < <(tail -n +2 "$table")
 
-control_count=$(( count - count / 2 ))
-datapath_count=$(( count / 2 ))
+control_count=${3:-$(( count - count / 2 ))}
+(( control_count <= count )) || { echo "control count above the total"; exit 1; }
+datapath_count=$(( count - control_count ))
 for pool in control datapath; do
     next_id=$(awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > last) last = n } END { print last + 1 }' "$table")
     files=${pool}_files
