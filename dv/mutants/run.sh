@@ -59,10 +59,12 @@ prepare() {
     ln -s "$root/Makefile" "$dir/Makefile"
 }
 
-# The first seed of the test in the list whose builds include the build
+# The first seed of the test in the list whose builds include the build. "all" names the three
+# shipped builds only.
 list_seed() {
     awk -v test="$1" -v build="$2" '
-        $1 == test && ($4 == "all" || index("," $4 ",", "," build ",")) { print $3; exit }
+        $1 == test && (($4 == "all" && index(",default,no_cluster,no_soft,", "," build ",")) ||
+                       index("," $4 ",", "," build ",")) { print $3; exit }
     ' "$root/dv/tests/tests.list"
 }
 
@@ -130,7 +132,7 @@ fi
 # BASELINES: every test and build on the unchanged RTL
 declare -A baselines=()
 for id in "${ids[@]}"; do
-    baselines["${row_test[$id]}.${row_build[$id]}"]=1
+    [[ -n ${row_seed[$id]} ]] && baselines["${row_test[$id]}.${row_build[$id]}"]=1
 done
 
 start=$(date +%s)
@@ -149,7 +151,7 @@ start=$(date +%s)
         echo "simulate $work/base.$key $test $(list_seed "$test" "$build") $build"
     done
     for id in "${ids[@]}"; do
-        [[ -n ${row_applied[$id]} ]] || continue
+        [[ -n ${row_applied[$id]} && -n ${row_seed[$id]} ]] || continue
         echo "simulate $work/$id ${row_test[$id]} ${row_seed[$id]} ${row_build[$id]}"
     done
 } | xargs -P "$jobs" -L 1 bash -c 'job "$@"' job
@@ -181,7 +183,9 @@ waived=0
 for id in "${ids[@]}"; do
     where="${row_file[$id]}:${row_line[$id]}"
     key="${row_test[$id]}.${row_build[$id]}"
-    if [[ -z ${row_applied[$id]} ]]; then
+    if [[ -z ${row_seed[$id]} ]]; then
+        result="test ${row_test[$id]} not listed for build ${row_build[$id]}"
+    elif [[ -z ${row_applied[$id]} ]]; then
         result="line gone"
     elif [[ $(outcome "$work/base.$key" "${row_test[$id]}") != survived ]]; then
         result="baseline of $key fails"
