@@ -9,6 +9,8 @@
 # gives every survivor its verdict and reason. An "equivalent" row has its proof run here
 # by prove.py, on the parameters of its proof column, and passes only when that proof passes.
 # At most two rows may be "waived". A survivor with any other verdict, or none, fails the run.
+# A "control" row is a killed row whose proof is run too and must fail, which shows in every
+# run that the proofs can see a real difference.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -139,7 +141,7 @@ start=$(date +%s)
 {
     # proofs first, as they take longest
     for id in "${ids[@]}"; do
-        [[ -n ${row_applied[$id]} && $(verdict_field "$id" 2) == equivalent ]] || continue
+        [[ -n ${row_applied[$id]} && $(verdict_field "$id" 2) =~ ^(equivalent|control)$ ]] || continue
         proof=$(verdict_field "$id" 3)
         [[ $proof == - ]] && proof=
         echo "prove $work/$id ${row_file[$id]} $proof"
@@ -199,6 +201,14 @@ for id in "${ids[@]}"; do
     if [[ $result == killed ]]; then
         ok=1
         [[ $verdict == equivalent ]] && { result="killed, yet marked equivalent"; ok=0; }
+        if [[ $verdict == control ]]; then
+            if grep -q "proof FAIL" "$work/$id/proof.log" 2>/dev/null; then
+                result="killed, and its proof fails as it must"
+            else
+                result="killed, but its control proof did not fail: $(proof_result "$work/$id")"
+                ok=0
+            fi
+        fi
     elif [[ $result == survived ]]; then
         case $verdict in
             equivalent)
