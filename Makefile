@@ -14,28 +14,37 @@ PARAMS_default    :=
 PARAMS_no_cluster := -GCLUSTER_ENABLE=0
 PARAMS_no_soft    := -GSOFT_OUTPUT_ENABLE=0
 
-.PHONY: all lint lint-verilator lint-slang test elab model clean
+# Engine counts besides the default, not shipped, checked by lint and elab too
+CHECK_BUILDS      := $(BUILDS) engines1 engines4
+PARAMS_engines1   := -GCLU_ENGINES=1
+PARAMS_engines4   := -GCLU_ENGINES=4
+
+.PHONY: all lint test elab model clean
 
 all: lint test elab
 
-# LINT
-lint: lint-verilator lint-slang
+# LINT, every build side by side
+lint:
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix lint-verilator-,$(CHECK_BUILDS)) \
+	  $(addprefix lint-slang-,$(CHECK_BUILDS))
+	@echo "lint: Verilator and slang clean on $(CHECK_BUILDS)"
 
-lint-verilator:
-	$(foreach b,$(BUILDS),verilator --lint-only -Wall -Irtl/include rtl/lint_waivers.vlt \
-	  -f $(RTL_F) --top-module $(TOP) $(PARAMS_$(b)) && ) true
-	@echo "lint verilator: clean on $(BUILDS)"
+lint-verilator-%:
+	@verilator --lint-only -Wall -Irtl/include rtl/lint_waivers.vlt -f $(RTL_F) --top-module $(TOP) \
+	  $(PARAMS_$*) && echo "lint verilator $*: clean"
 
-lint-slang:
-	$(foreach b,$(BUILDS),slang -Irtl/include -f $(RTL_F) --top $(TOP) $(PARAMS_$(b)) -Wextra && ) true
-	@echo "lint slang: clean on $(BUILDS)"
+lint-slang-%:
+	@slang -Irtl/include -f $(RTL_F) --top $(TOP) $(PARAMS_$*) -Wextra -Werror -q && echo "lint slang $*: clean"
 
 # STRUCTURAL CHECK
 elab:
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix elab-,$(CHECK_BUILDS))
+
+elab-%:
 	@mkdir -p $(BUILD)/elab
-	$(call ELAB_CHECK,$(TOP),$(RTL_F)) > $(BUILD)/elab/elab.log 2>&1; \
-	  status=$$?; tail -n 20 $(BUILD)/elab/elab.log; \
-	  if [ $$status -eq 0 ]; then echo "elab: no latch, loop, undriven or multiply driven net"; fi; \
+	@$(call ELAB_CHECK,$(TOP),$(RTL_F)) $(PARAMS_$*) > $(BUILD)/elab/elab_$*.log 2>&1; \
+	  status=$$?; tail -n 20 $(BUILD)/elab/elab_$*.log; \
+	  if [ $$status -eq 0 ]; then echo "elab $*: no latch, loop, undriven or multiply driven net"; fi; \
 	  exit $$status
 
 clean:
@@ -52,3 +61,4 @@ include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 include tools/synth.mk
+include tools/pnr.mk

@@ -22,7 +22,9 @@ module ajk_ram_sp #(
 
 `ifdef AJK_RAM_MACROS
     localparam integer MACRO_MIN  = 4096;  // bits, smaller arrays stay in flops
-    localparam integer USE_MACROS = (DEPTH * WIDTH > MACRO_MIN) ? 1 : 0;
+    // The behavioural array is rounded up to the address range, so that size
+    // is the one the flops would take.
+    localparam integer USE_MACROS = ((1 << ADDR_W) * WIDTH > MACRO_MIN) ? 1 : 0;
 `else
     localparam integer USE_MACROS = 0;
 `endif
@@ -86,7 +88,12 @@ module ajk_ram_sp #(
 
         end else begin : g_behavioural
             // BEHAVIOURAL ARRAY
-            reg [WIDTH-1:0] mem[0:DEPTH-1];
+            // A depth that is not a power of two is rounded up to the address
+            // range, as the macros are, so that an address past the depth
+            // behaves alike in simulation and in the netlist.
+            localparam integer ROWS = 1 << ADDR_W;
+
+            reg [WIDTH-1:0] mem[0:ROWS-1];
             reg [WIDTH-1:0] rdata_q;
 
             // Read data is driven unknown in every cycle that does not follow a

@@ -10,25 +10,29 @@ class ajk_env;
   ajk_ref_model model;
   bit cluster_built;
   bit soft_built;
+  int engines;  // CLU_ENGINES of the build
   bit enabled;  // CTRL.ENABLE as the testbench last set it
   ajk_code active;  // last committed code
   int errors;
   int sends_in_flight;
   bit [7:0] tag_counter;
+  ajk_coverage cov;
 
   function new(virtual ajk_clk_if clk_if, virtual ajk_axil_if axil_if, virtual ajk_axis_if synd_if,
                virtual ajk_axis_if res_if, virtual ajk_axis_if soft_if, bit cluster_built,
-               bit soft_built);
+               bit soft_built, int engines);
     this.clk_if = clk_if;
     this.cluster_built = cluster_built;
     this.soft_built = soft_built;
-    model = new(AJK_TB_LANES, cluster_built, soft_built);
+    this.engines = engines;
+    model = new(AJK_TB_LANES, cluster_built, soft_built, engines);
     sb = new(model, soft_built);
     axil = new(axil_if);
     synd = new(synd_if, clk_if, sb);
     res_mon = new("result", 0, res_if, clk_if, sb);
     soft_mon = new("soft", 1, soft_if, clk_if, sb);
     tag_counter = 8'($urandom);
+    cov = new(this);
   endfunction
 
   task start();
@@ -37,6 +41,7 @@ class ajk_env;
     fork
       res_mon.run();
       soft_mon.run();
+      cov.run();
     join_none
   endtask
 
@@ -135,7 +140,7 @@ class ajk_env;
     code.reg_image(addr, data);
     foreach (addr[n]) expect_write(addr[n], data[n], 0, "while idle and disabled");
     want = model.load(code);
-    own  = code.commit_error(cluster_built);
+    own  = code.commit_error(cluster_built, engines);
     if (own != want)
       fail($sformatf(
            "%s: the model reports commit code %0d, the commit rules give %0d", code.name, want, own

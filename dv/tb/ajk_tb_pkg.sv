@@ -18,6 +18,7 @@ package ajk_tb_pkg;
   `include "ajk_axil_bfm.svh"
   `include "ajk_scoreboard.svh"
   `include "ajk_stream_bfm.svh"
+  `include "ajk_coverage.svh"
   `include "ajk_env.svh"
   `include "ajk_test_base.svh"
   `include "ajk_tests_regs.svh"
@@ -40,7 +41,9 @@ package ajk_tb_pkg;
     ajk_test_output_backpressure output_backpressure;
     ajk_test_packet_errors packet_errors;
     ajk_test_latency latency;
-    ajk_test_latency_two_types latency_two_types;
+    ajk_test_latency_types latency_types;
+    ajk_test_cluster_idle_engine cluster_idle_engine;
+    ajk_test_layered_three_types layered_three_types;
     ajk_test_throughput throughput;
     ajk_test_cluster cluster;
     ajk_test_abort abort;
@@ -101,8 +104,16 @@ package ajk_tb_pkg;
         return latency;
       end
       "latency_two_types": begin
-        latency_two_types = new(env);
-        return latency_two_types;
+        latency_types = new(name, env, ajk_codes::cluster_two(20));
+        return latency_types;
+      end
+      "latency_three_types": begin
+        latency_types = new(name, env, ajk_codes::three_type(20));
+        return latency_types;
+      end
+      "latency_four_types": begin
+        latency_types = new(name, env, ajk_codes::four_type(20));
+        return latency_types;
       end
       "throughput": begin
         throughput = new(env);
@@ -137,6 +148,38 @@ package ajk_tb_pkg;
         cluster = new(name, env, code, 6, 20_000, 80_000);
         return cluster;
       end
+      "cluster_two_types": begin
+        cluster = new(name, env, ajk_codes::cluster_two());
+        return cluster;
+      end
+      "cluster_three_types": begin
+        cluster = new(name, env, ajk_codes::three_type());
+        return cluster;
+      end
+      "cluster_mirror_pass": begin
+        cluster = new(name, env, ajk_codes::four_type());
+        return cluster;
+      end
+      "cluster_cross_row_passes": begin
+        cluster = new(name, env, ajk_codes::cross_row_passes());
+        return cluster;
+      end
+      "cluster_pass_break": begin
+        cluster = new(name, env, ajk_codes::pass_break());
+        return cluster;
+      end
+      "cluster_sixteen_types": begin
+        cluster = new(name, env, ajk_codes::sixteen_type(), 8);
+        return cluster;
+      end
+      "cluster_idle_engine": begin
+        cluster_idle_engine = new(env);
+        return cluster_idle_engine;
+      end
+      "layered_three_types": begin
+        layered_three_types = new(env);
+        return layered_three_types;
+      end
       "cluster_weights": begin
         code = ajk_codes::overlapping();
         code.name = "overlapping_extreme_weights";
@@ -149,6 +192,19 @@ package ajk_tb_pkg;
         code.type_w_rem[3] = 1;
         code.type_w_pair[3] = -16;
         code.damping = 15;
+        cluster = new(name, env, code);
+        return cluster;
+      end
+      "cluster_weights_pass": begin
+        code = ajk_codes::three_type();
+        code.name = "three_type_extreme_weights";
+        code.type_w_rem[0] = 31;
+        code.type_w_pair[0] = -32;
+        code.type_w_rem[1] = -32;
+        code.type_w_pair[1] = 31;
+        code.type_w_rem[2] = -1;
+        code.type_w_pair[2] = 0;
+        code.damping = 7;
         cluster = new(name, env, code);
         return cluster;
       end
@@ -175,7 +231,7 @@ package ajk_tb_pkg;
       end
       "abort_before_first", "abort_mid_iteration", "abort_in_check", "abort_layered",
           "abort_result_waiting", "abort_next_buffered", "abort_wrong_tag",
-          "abort_after_final": begin
+          "abort_after_final", "abort_cluster_pass": begin
         abort = new(name, env, name.substr(6, name.len() - 1));
         return abort;
       end
