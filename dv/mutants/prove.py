@@ -49,6 +49,12 @@ def elaborate(root, module, name, params, out):
     return run(["yosys", "-q", "-p", script], root, out / f"{name}.log")
 
 
+def netlist(rtlil_file, name):
+    """The elaborated unit without source positions, under a common module name."""
+    lines = rtlil_file.read_text().replace(f"\\{name}", "\\unit").split("\n")
+    return [line for line in lines if "attribute \\src" not in line and not line.startswith("autoidx")]
+
+
 def ports(json_file, name):
     module = json.loads(json_file.read_text())["modules"][name]
     return [(port, info["direction"], len(info["bits"])) for port, info in module["ports"].items()]
@@ -208,6 +214,12 @@ def main():
         if elaborate(root, module, name, params, out) != 0:
             print(f"{module}: {name} does not elaborate, see {out}/{name}.log")
             return 2
+    # A line that the parameters leave out of the elaboration changes nothing at all.
+    if netlist(out / "unit_gold.il", "unit_gold") == netlist(out / "unit_gate.il", "unit_gate"):
+        where = ", ".join(params) if params else "full size"
+        print(f"{module} at {where}: proof PASS, both copies elaborate to the same netlist")
+        return 0
+
     gold_ports = ports(out / "unit_gold.json", "unit_gold")
     if gold_ports != ports(out / "unit_gate.json", "unit_gate"):
         print(f"{module}: the copies have different ports")
