@@ -144,7 +144,8 @@ start=$(date +%s)
         [[ -n ${row_applied[$id]} && $(verdict_field "$id" 2) =~ ^(equivalent|control)$ ]] || continue
         proof=$(verdict_field "$id" 3)
         [[ $proof == - ]] && proof=
-        echo "prove $work/$id ${row_file[$id]} $proof"
+        # no trailing blank, which xargs -L would join to the next line
+        echo "prove $work/$id ${row_file[$id]}${proof:+ $proof}"
     done
     for key in "${!baselines[@]}"; do
         prepare "$work/base.$key"
