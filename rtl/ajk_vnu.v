@@ -292,8 +292,12 @@ module ajk_vnu #(
     reg  [PLANES*ALPHA_W-1:0] vnu_alpha;
     wire [PLANES*MSG_W-1:0]   vnu_mu_em;
 
-    always @(posedge clk) begin
-        vnu_alpha <= {PLANES{cfg_damping}};
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            vnu_alpha <= {(PLANES * ALPHA_W) {1'b0}};
+        end else begin
+            vnu_alpha <= {PLANES{cfg_damping}};
+        end
     end
 
     generate
