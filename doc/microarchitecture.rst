@@ -135,7 +135,7 @@ signal                 from   width  meaning
 
 The sequencer keeps what it derives from the configuration alone (the first
 row of an iteration, which cluster passes read two rows, which pass is the
-last) in registers that load every cycle. A job therefore
+last) in registers that load every cycle, reset included, and are not reset. A job therefore
 must not start in the cycle after the configuration changes, and none can,
 because a packet is accepted only after the commit has ended.
 

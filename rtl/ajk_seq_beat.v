@@ -90,30 +90,18 @@ module ajk_seq_beat #(
     genvar pass;
     generate
         for (pass = 0; pass < AJK_MAX_CPASSES; pass = pass + 1) begin : g_cpass_static
-            always @(posedge clk or negedge rst_n) begin
-                if (!rst_n) begin
-                    cpass_two_rows_q[pass] <= 1'b0;
-                    cpass_last_q[pass]     <= 1'b0;
-                end else begin
-                    cpass_two_rows_q[pass] <= (cfg_cpass_row1[pass*ROW_W+:ROW_W] != cfg_cpass_row2[pass*ROW_W+:ROW_W]);
-                    cpass_last_q[pass] <= (pass + 1 >= cfg_cpass_count);
-                end
+            always @(posedge clk) begin
+                cpass_two_rows_q[pass] <= (cfg_cpass_row1[pass*ROW_W+:ROW_W] != cfg_cpass_row2[pass*ROW_W+:ROW_W]);
+                cpass_last_q[pass] <= (pass + 1 >= cfg_cpass_count);
             end
         end
     endgenerate
 
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            cpass_any_q       <= 1'b0;
-            plain_has_first_q <= 1'b0;
-            plain_first_row_q <= {ROW_W{1'b0}};
-            cpass_first_row_q <= {ROW_W{1'b0}};
-        end else begin
-            cpass_any_q <= HAS_CLUSTER && (cfg_cpass_count != 5'd0);
-            plain_has_first_q <= |cfg_row_plain;
-            plain_first_row_q <= cfg_row_plain[0] ? 2'd0 : cfg_row_plain[1] ? 2'd1 : cfg_row_plain[2] ? 2'd2 : 2'd3;
-            cpass_first_row_q <= cfg_cpass_row1[ROW_W-1:0];
-        end
+    always @(posedge clk) begin
+        cpass_any_q <= HAS_CLUSTER && (cfg_cpass_count != 5'd0);
+        plain_has_first_q <= |cfg_row_plain;
+        plain_first_row_q <= cfg_row_plain[0] ? 2'd0 : cfg_row_plain[1] ? 2'd1 : cfg_row_plain[2] ? 2'd2 : 2'd3;
+        cpass_first_row_q <= cfg_cpass_row1[ROW_W-1:0];
     end
 
     // ROW AND PASS LOOKUP
