@@ -2,7 +2,8 @@ Design review
 =============
 
 The plan was reviewed twice by readers who had no part in it and had only
-the requirements and the plan. Each finding below is a failing case that they
+the requirements and the plan, and the change that added the cluster engines
+was reviewed the same way. Each finding below is a failing case that they
 worked through the plan, with its severity, the change it led to and the
 test or run that covers it. Test names refer to ``dv/tests/tests.list``.
 

@@ -9,7 +9,8 @@ exactly one result packet, and one soft packet when the soft output is built,
 in arrival order and with the packet's tag.
 
 The decoding algorithm, its fixed-point arithmetic and the rules that a
-configuration must meet are given in the algorithm notes (``doc/algorithm.rst``).
+configuration must meet are given in the algorithm notes (Algorithm and
+arithmetic).
 
 Parameters
 ----------
@@ -149,12 +150,13 @@ sixteenths. ``ITER_CAP`` may be 0, in which case only the prior check runs.
 Cluster type order
 ~~~~~~~~~~~~~~~~~~
 
-In flooding, the commit groups up to ``CLU_ENGINES`` types into one cluster
-pass, but only types at adjacent indices with the same ``ROW1`` and the same
-``ROW2``. Software should therefore write the types of one row pair at
-adjacent indices. The grouping never changes a result, only the cycle count
-of an iteration and the edge entries that ``STORAGE`` counts, so a
-configuration can pass ``STORAGE`` with more engines, or in flooding, and
+In flooding, the commit groups up to ``CLU_ENGINES`` types of adjacent
+indices and the same ``ROW1`` and ``ROW2`` into one cluster pass (the exact
+rule is in the algorithm notes, Passes and schedules). In layered every type
+is a pass of its own. Software should therefore write the types of one row
+pair at adjacent indices. The grouping never changes a result, only the
+cycle count of an iteration and the edge entries that ``STORAGE`` counts, so
+a configuration can pass ``STORAGE`` with more engines, or in flooding, and
 fail it with fewer, or in layered.
 
 Register access rules
@@ -188,7 +190,7 @@ Commit error codes
 
 The rules are checked in the order of the table, and the code of the first
 rule that fails is reported. Each rule is stated exactly in the algorithm
-notes.
+notes (Commit rules).
 
 ====  ================  ============================================================
 code  name              rule that failed
@@ -201,12 +203,8 @@ code  name              rule that failed
 5     ``DUPLICATE``     no two slots of a row name the same block column and monomial
 6     ``BLOCK_MONO``    at most three slots of a row name one block column
 7     ``COL_WEIGHT``    at most four slots over all rows name one block column
-8     ``STORAGE``       posterior words ≤ 8, check words ≤ 4, engine 0 entries
-                        (plain rows + cluster passes + types past 16)·8·S ≤ 256,
-                        engine e ≥ 1 entries (its cluster passes)·8·S ≤
-                        ⌊16/(e + 1)⌋·16. With ``CLU_ENGINES`` = 1 it is the
-                        rule the block always had, (plain rows + ``TYPES``)·8·S
-                        ≤ 256
+8     ``STORAGE``       posterior words ≤ 8, check words ≤ 4, and the edge
+                        entries of every cluster engine fit its memory
 9     ``TYPE_COUNT``    ``TYPES`` ≤ 16
 10    ``TYPE_SLOTS``    every type names two shared columns of two distinct checks
 11    ``TYPE_SHARE``    the two checks of a type share no other column

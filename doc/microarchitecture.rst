@@ -436,7 +436,7 @@ beat of it and emit in the same cycles, that no engine emits a plane outside
 a pass that enables it, that the pass table gives engine 0 the tag's entry,
 and that the read-ahead register holds the prefix of the beat that uses it.
 The unit testbench (``make test-clu``) compares every engine's planes with
-the reference model's pass of its own type, for 1, 3 and 4 engines
+the reference model's pass of its own type, for 1 to 4 engines
 (``CLU_ENGINE_COUNTS``).
 
 Sequencer and variable unit
@@ -536,8 +536,13 @@ by the names above.
 Latency budget
 --------------
 
-For the one-type cluster acceptance code an iteration may take 28 cycles at
-most: seven collect beats, the exchange, seven emit beats and the write and
-accumulation pipeline. 20 iterations, 2 cycles of job start, 6 of final check
-and 6 result beats give at most 574 cycles from the last syndrome beat to the
-last result beat.
+A flooding iteration may take 28 cycles at most for every acceptance code of
+the latency target whose cluster types fit one pass (the one-, two- and
+three-type codes in the default build, the four-type code with
+``CLU_ENGINES`` = 4). That is seven collect beats, the exchange, seven emit
+beats and the write and accumulation pipeline, whatever the number of
+engines in the pass. 20 iterations, 2 cycles of job start, 6 of final check
+and 6 result beats then give at most 574 cycles from the last syndrome beat
+to the last result beat. Every further flooding pass adds 2·W·d + 3 cycles an
+iteration. Layered iterations drain between layers and wait for the check,
+so they have no cycle budget.

@@ -217,9 +217,8 @@ every test. A test runs on every build its row names.
 Cluster engines
 ~~~~~~~~~~~~~~~
 
-The tests for the cluster engines are being written together with the
-engines. Until a row below names its tests, nothing in this plan covers that
-feature.
+The rows below run in the builds ``default``, ``no_soft``, ``engines1``,
+``engines2`` and ``engines4`` unless a row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -231,19 +230,30 @@ feature.
    * - grouping of the types of one row pair into flooding passes
      - ``cluster_two_types``, ``cluster_three_types``,
        ``cluster_cross_row_passes``, ``cluster_pass_break``,
-       ``review_row_pairs``, ``random_cluster_codes``, in the builds ``default``, ``no_soft``, ``engines1``, ``engines2`` and ``engines4``
+       ``review_row_pairs``, ``cluster_sixteen_types``,
+       ``random_cluster_codes``
      - ``cg_config.cp_pass_types.*``, ``cp_pass_count.*``
    * - an engine idle in a pass (its planes masked)
-     - ``cluster_idle_engine`` from a random initial state, in the builds ``default``, ``no_soft``, ``engines1``, ``engines2`` and ``engines4``
-     - ``cg_config.cp_engine_idle.idle``
+     - ``cluster_idle_engine`` from a random initial state
+     - ``cg_config.cp_engine_idle.idle``, ``all_busy``
    * - results independent of ``CLU_ENGINES`` (1 to 4, both schedules)
-     - every cluster test in the builds ``default``, ``no_soft``, ``engines1``, ``engines2`` and ``engines4``,
-       each against the one model, ``layered_three_types``, and the
-       model self-test (``make test``), which decodes every cluster case
-       with 1 to 4 engines
+     - every cluster test, each against the one model,
+       ``layered_three_types``, and the model self-test (``make test``),
+       which decodes every cluster case with 1 to 4 engines
      - none (compared across builds)
    * - four-type code, two passes with three engines and one with four
-     - ``latency_four_types``, ``cluster_idle_engine``
+     - ``latency_four_types`` (not on ``no_soft``), ``cluster_mirror_pass``,
+       ``cluster_idle_engine``
+     - none
+   * - entries of every engine at the two-word numbering, prefix read-ahead
+       across the word boundary
+     - ``review_fold2_engines``
+     - none
+   * - abort while a pass of several types is in flight
+     - ``abort_cluster_pass``, ``review_abort_fold2``
+     - none
+   * - first job right after a commit, pass table just written
+     - ``review_commit_then_job``, also on ``no_cluster``
      - none
    * - ``STORAGE`` counted per engine, so a configuration can commit with
        more engines and fail with fewer
@@ -353,15 +363,13 @@ is printed beside it.
 Known gaps
 ----------
 
-- The features of the cluster engines above have no tests yet. Until a code
-  fills every engine of every pass (the three-type code with three engines),
-  ``cg_config.cp_engine_idle.all_busy`` is not hit and ``make coverage``
-  fails on it.
 - No test aims a reset between two beats of a syndrome packet or at a result
   held by backpressure, and the random resets of ``reset_traffic`` and
   ``stress`` have not landed there, so ``cg_stream.cp_event.reset_mid_packet``
   and ``reset_result_held`` are excluded with that reason.
-- ``make coverage`` has not been run on the RTL with the cluster engines.
+- ``make coverage`` measures only the three shipped builds. The builds with
+  one, two and four engines are checked against the model by ``make test``
+  and add nothing to the coverage figures.
 - Only ``LANES`` = 121 is simulated.
 - The abort bins infer from the ports where a job was. A request in the
   few cycles between the core taking a job and the previous result being

@@ -41,6 +41,10 @@
 #define AJK_DECODE(cap, alpha, layered) \
     (((cap) & 0xFFu) | (((alpha) & 0xFu) << 8) | ((layered) ? (1u << 16) : 0u))
 
+/* ROW and PRIOR */
+#define AJK_ROW(d)              ((d) & 0xFu)
+#define AJK_PRIOR(llr)          ((unsigned)(llr) & 0x3FFu)
+
 /* SLOT */
 #define AJK_SLOT(bcol, xexp, yexp) \
     (((bcol) & 0x7u) | (((xexp) & 0xFu) << 4) | (((yexp) & 0xFu) << 8))
@@ -75,6 +79,11 @@ enum ajk_commit_error {
 #define AJK_RES_ERROR(v)        ((unsigned)(((v) >> 10) & 3u))
 #define AJK_RES_ITERATIONS(v)   ((unsigned)(((v) >> 16) & 0xFFu))
 #define AJK_RES_RESIDUAL(v)     ((unsigned)(((v) >> 24) & 0x1FFu))
+
+/* Soft record, one 16-bit field a column, four to a beat */
+#define AJK_SOFT_FIELD(beat, i) ((unsigned)(((beat) >> (16u * (i))) & 0xFFFFu))
+#define AJK_SOFT_POST(f)        ((int)(((f) & 0xFFFu) ^ 0x800u) - 0x800)
+#define AJK_SOFT_OSC(f)         ((unsigned)(((f) >> 12) & 0xFu))
 
 #define AJK_JOB_OK              0u
 #define AJK_JOB_SHORT           1u
