@@ -277,7 +277,8 @@ Abort
 
 Writing ``CTRL`` with ``ABORT`` = 1 requests an abort of the job whose tag
 is ``ABORT_TAG``. The request is taken only when the core holds that job and
-the job's final check has not completed. Otherwise it is ignored. A taken
+the job's final check has not completed. Otherwise it is ignored, and so is
+a request for a job with a packet error. A taken
 request ends the job at the first check of an estimate that completes after
 it. If that check finds the estimate converged, the job ends normally with
 ``ABORTED`` = 0. Otherwise the job ends with ``ABORTED`` = 1,
@@ -296,6 +297,7 @@ CFG write while enabled or not idle                    SLVERR, no change
 ``ENABLE`` 0 to 1 while not idle                       SLVERR, no change
 ``ENABLE`` cleared in the middle of a packet           the packet is accepted through ``TLAST``
 ``ABORT`` for a tag not in the core                    ignored
+``ABORT`` for a job with a packet error                ignored
 ``ABORT`` after the job's final check completed        ignored
 ``ABORT`` and convergence at the same check            the job converges, ``ABORTED`` = 0
 second ``ABORT`` for a job with one pending            no further effect

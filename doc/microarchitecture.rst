@@ -463,8 +463,7 @@ flooding iteration stops at the next word boundary.
 
 Abort timing. A request in the same cycle as a completing check does not
 count for that check. A request in the cycle a job is taken is ignored,
-because the core holds the job from the next cycle. A request for a job with
-a packet error is ignored.
+because the core holds the job from the next cycle.
 
 Sequencer and output unit
 -------------------------

@@ -305,7 +305,9 @@ finding  tests                           cover points
          ``latency_three_types``
 15       ``latency_three_types``,        ``cg_config.cp_engine_idle.all_busy``
          ``latency_four_types``
-16       ``make lint``, ``make elab``    none
+16       ``make lint``, ``make elab``,   none
+         ``make synth`` of the
+         ``no_cluster`` build
 17       ``cluster_idle_engine``         ``cg_config.cp_engine_idle.idle``
 18       ``latency_two_types``,          none
          ``latency_three_types``
