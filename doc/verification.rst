@@ -13,8 +13,11 @@ invariants inside the units, and a cycle watchdog ends a test that hangs.
 Every test starts the design from a random state.
 
 The tests are the rows of ``dv/tests/tests.list``. Each row names a test, a
-seed and the builds it runs on, and ``make test`` runs every row in the
-simulator. The same testbench compiles in Verilator for ``make coverage``,
+named seed and the builds it runs on, and marks a known issue with its
+reason. ``make test`` runs every row in the simulator, and a known issue
+that fails is reported without failing the target. The builds are the three
+shipped ones (``default``, ``no_cluster``, ``no_soft``) and the default build
+with one, two and four engines (``engines1``, ``engines2``, ``engines4``). The same testbench compiles in Verilator for ``make coverage``,
 which measures line and branch coverage of the RTL and the covergroups of
 ``dv/tb/ajk_coverage.svh``.
 
