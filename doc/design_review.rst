@@ -173,7 +173,7 @@ no part in the change worked cases through the changed plan.
      - In layered every type is a pass and a layer of its own. Flooding
        grouping never changes a result.
      - ``layered_three_types`` and ``cluster_three_types`` in the builds
-       with 1, 3 and 4 engines, and the model self-test, which decodes
+       with 1 to 4 engines, and the model self-test, which decodes
        every cluster case with 1 to 4 engines
    * - 14
      - A layered pass drains and waits for the check, so the two-type code
