@@ -2,7 +2,8 @@ Design review
 =============
 
 The plan was reviewed twice by readers who had no part in it and had only
-the requirements and the plan. Each finding below is a failing case that they
+the requirements and the plan, and the change that added the cluster engines
+was reviewed the same way. Each finding below is a failing case that they
 worked through the plan, with its severity, the change it led to and the
 test or run that covers it. Test names refer to ``dv/tests/tests.list``.
 
@@ -172,7 +173,7 @@ no part in the change worked cases through the changed plan.
      - In layered every type is a pass and a layer of its own. Flooding
        grouping never changes a result.
      - ``layered_three_types`` and ``cluster_three_types`` in the builds
-       with 1, 3 and 4 engines, and the model self-test, which decodes
+       with 1 to 4 engines, and the model self-test, which decodes
        every cluster case with 1 to 4 engines
    * - 14
      - A layered pass drains and waits for the check, so the two-type code
