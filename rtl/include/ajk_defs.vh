@@ -172,6 +172,6 @@ localparam integer AJK_BEAT_TAG_W    = 36;
 
 // FIXED LATENCIES (cycles)
 localparam integer AJK_MSG_RD_LAT    = 2;   // read beat to msg beat
-localparam integer AJK_CLU_EMIT_GAP  = 4;   // last collect beat to first emit beat of one type
+localparam integer AJK_CLU_EMIT_GAP  = 4;   // last collect beat to first emit beat of one cluster pass
 
 /* verilator lint_on UNUSEDPARAM */
