@@ -691,13 +691,11 @@ static const struct {
   const char *file;
   const char *reason;
 } known_issues[] = {
-    {"commit_storage_17_types.case",
-     "expects STORAGE, which fails only with one engine or in layered; with three engines the 17 types "
-     "take seven passes of engine 0 and TYPE_COUNT is the first rule to fail"},
+    {NULL, NULL},  /* none at present; the list ends here */
 };
 
 static const char *known_issue(const char *file) {
-  for (size_t i = 0; i < sizeof(known_issues) / sizeof(known_issues[0]); i++)
+  for (size_t i = 0; known_issues[i].file != NULL; i++)
     if (strcmp(known_issues[i].file, file) == 0) return known_issues[i].reason;
   return NULL;
 }
