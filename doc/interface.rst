@@ -89,8 +89,9 @@ Reset
 There is one clock and one reset. ``rst_n`` asserts asynchronously and is
 released through a two-stage synchronizer, so the logic leaves reset on the
 second rising edge of ``clk`` after ``rst_n`` rises. Reset clears every
-register to zero, empties the input buffer, drops the job in the core and
-both output buffers, and returns the block to idle with ``CTRL.ENABLE`` at 0.
+writable register to zero, empties the input buffer, drops the job in the
+core and both output buffers, and returns the block to idle with
+``CTRL.ENABLE`` at 0.
 While the logic is in reset every ready and valid output is 0, so no port
 accepts or offers a transfer. A transfer offered in the first cycle after
 reset ends is handled normally. A packet that was partly received when reset
@@ -100,7 +101,8 @@ Registers
 ---------
 
 Registers are 32 bits wide and word aligned. Unused bits read as 0 and are
-ignored on write. All registers reset to 0.
+ignored on write. Every writable register resets to 0. ``ID`` is a constant,
+and ``STATUS`` reads ``IDLE`` = 1 once reset ends.
 
 ===========  ==============  ====  ===========================================
 offset       name            type  contents

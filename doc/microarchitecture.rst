@@ -67,7 +67,7 @@ t.
 ============================  ========  ===================================================
 signal                        width     meaning
 ============================  ========  ===================================================
-``cfg_enable``                1         ``CTRL.ENABLE``
+``cfg_enable``                1         ``CTRL.ENABLE``, which any ``CTRL`` write can change
 ``cfg_lift_l``                4         l
 ``cfg_lift_m``                4         m
 ``cfg_fold2``                 1         S = 2
@@ -454,8 +454,12 @@ signal                 from   width       meaning
 ``vnu_post``           vnu    8·L·17      current posteriors, for the soft record
 =====================  =====  ==========  ===============================================
 
-``seq_flood_swap`` and ``seq_layer_end`` fire in the cycle of
-``vnu_acc_last``. ``seq_snapshot`` fires in the same cycle as the job start,
+``seq_layer_end`` fires in the cycle of ``vnu_acc_last``, and so does
+``seq_flood_swap`` unless the check of the previous estimate is still
+running. The swap then waits for that check to complete (the hold state),
+because ``ajk_out`` holds one estimate under check at a time. No present
+configuration reaches the hold state, since a check takes at most five
+cycles. ``seq_snapshot`` fires in the same cycle as the job start,
 the swap or the last layer end, and the variable unit captures the updated
 arrays. In layered mode iteration 1 waits for the prior check, because a
 dropped layered iteration would already have changed owner bits. A dropped
