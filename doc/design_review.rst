@@ -127,12 +127,15 @@ Second review
      - ``cluster_self_mirror`` and the model self-test
    * - 2
      - A 12 × 6 code with two same-row cluster types (A = 1 + x + x²,
-       B = 1 + y + y²) takes about 54 cycles an iteration, so 20 iterations
-       miss 575 cycles and the 600-cycle job interval.
+       B = 1 + y + y²) would take about 54 cycles an iteration with one
+       pass a type, so 20 iterations miss 575 cycles and the 600-cycle job
+       interval.
      - serious
      - Fixed by the cluster engines below. The two types share one
-       flooding pass.
-     - ``latency_two_types``
+       flooding pass in every build with two or more engines.
+     - ``latency_two_types``, which holds the flooding figure to 575 cycles
+       wherever the code fits one pass, and ``throughput``, which streams
+       the code at one job every 600 cycles
    * - 3
      - Lifts 7 × 11, 11 × 7 and 11 × 11, and 16 types on 9 × 9, were
        rejected by the 72-lane fold.
@@ -140,7 +143,10 @@ Second review
      - 121 lanes. Every lift up to 12 × 12 folds into one or two words with
        its axes ordered, and 8 posterior words and 256 edge entries hold
        every configuration within the capacity limits.
-     - ``lift_max`` (12 × 12, 11 × 11, 12 × 11), ``commit_rules``
+     - ``lift_max`` (decodes at 12 × 12, 11 × 11 and 12 × 11),
+       ``commit_rules`` (accepts 11 × 11 and 12 × 11, rejects 11 × 12, and
+       checks ``STORAGE`` with sixteen types at 12 × 12). No test names
+       7 × 11, 11 × 7 or sixteen types on 9 × 9.
    * - 4
      - ``ABORT`` named no job, so a late abort could stop the next job.
      - serious

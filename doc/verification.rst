@@ -297,7 +297,8 @@ finding  tests                           cover points
          ``commit_rules``
 1.12     ``latency``                     none
 2.1      ``cluster_self_mirror``         ``cg_config.cp_self_mirror.yes``
-2.2      ``latency_two_types``           none
+2.2      ``latency_two_types``,          none
+         ``throughput``
 2.3      ``lift_max``, ``commit_rules``  ``cg_config.cp_lift.lift_max``,
                                          ``fold_two``
 2.4      ``abort_wrong_tag``,            ``cg_abort.cp_abort.wrong_tag``, ``late``
