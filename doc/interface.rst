@@ -299,6 +299,7 @@ CFG write while enabled or not idle                    SLVERR, no change
 ``ENABLE`` 0 to 1 while not idle                       SLVERR, no change
 ``ENABLE`` cleared in the middle of a packet           the packet is accepted through ``TLAST``
 ``ABORT`` for a tag not in the core                    ignored
+``ABORT`` tag of both the core job and a waiting job   only the job in the core is aborted
 ``ABORT`` for a job with a packet error                ignored
 ``ABORT`` after the job's final check completed        ignored
 ``ABORT`` and convergence at the same check            the job converges, ``ABORTED`` = 0
