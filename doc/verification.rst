@@ -383,3 +383,5 @@ Known gaps
   oldest job before the core takes it counts as ``late``.
 - Cover properties of the bound checkers are printed by ``make coverage``
   but are not part of this plan.
+- No test aims an abort at a tag that the job in the core shares with a
+  waiting job.
