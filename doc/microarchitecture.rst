@@ -531,7 +531,8 @@ Clock and reset
 
 Every unit has ``clk`` and ``rst_n``. ``rst_n`` is the synchronized reset
 from ``ajk_reset_sync``, asynchronous assert and synchronous release. Control
-state is reset. Datapath storage (posterior arrays, message memories, prefix
+state is reset, except the sequencer's registered copies of static
+configuration (Host and sequencer above). Datapath storage (posterior arrays, message memories, prefix
 memory, slot state) is not reset, because it is never read before it is
 written within a job. Each unit also takes the ``cfg_*`` signals it needs,
 by the names above.
