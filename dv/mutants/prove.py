@@ -5,8 +5,10 @@ Usage: prove.py GOLD_ROOT GATE_ROOT FILE OUT_DIR [NAME=VALUE ...]
 
 GOLD_ROOT and GATE_ROOT each hold an rtl/ folder with ajk.f. FILE (rtl/ajk_x.v) names the
 unit, whose module has the file's name. NAME=VALUE overrides a parameter of the unit in both
-copies, such as LANES=2. Exit status 0 means the proof passed, 1 that it failed or gave no
-answer, 2 that it could not be set up.
+copies, such as LANES=2. TOP=MODULE proves the wrapper dv/formal/MODULE.sv instead, which holds
+the unit together with the logic that drives it and may carry assumptions of its own. Exit
+status 0 means the proof passed, 1 that it failed or gave no answer, 2 that it could not be
+set up.
 """
 
 import json
@@ -31,7 +33,7 @@ def run(command, cwd, log):
         return subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT).returncode
 
 
-def elaborate(root, module, name, params, out):
+def elaborate(root, module, name, params, out, wrapper_file=""):
     """Reads one RTL copy, flattens the unit, maps its memories to flops and renames it.
 
     Undefined constants, also those of out-of-range selects, become zero in both copies alike,
@@ -40,7 +42,7 @@ def elaborate(root, module, name, params, out):
     """
     overrides = " ".join(f"-G {p}" for p in params)
     script = (
-        f"read_slang -f rtl/ajk.f --top {module} {overrides}; "
+        f"read_slang -f rtl/ajk.f {wrapper_file} --top {module} {overrides}; "
         f"hierarchy -top {module}; prep -top {module}; flatten; memory; "
         f"techmap t:$shiftx t:$bmux; opt_expr; setundef -zero; opt_clean; "
         f"rename {module} {name}; "
@@ -203,15 +205,17 @@ def main():
         return 2
     gold_root, gate_root = Path(sys.argv[1]).resolve(), Path(sys.argv[2]).resolve()
     unit_file, out = sys.argv[3], Path(sys.argv[4]).resolve()
-    params = sys.argv[5:]
-    module = Path(unit_file).stem
+    params = [p for p in sys.argv[5:] if not p.startswith("TOP=")]
+    tops = [p.split("=", 1)[1] for p in sys.argv[5:] if p.startswith("TOP=")]
+    module = tops[-1] if tops else Path(unit_file).stem
+    wrapper_file = f"dv/formal/{module}.sv" if tops else ""
     out.mkdir(parents=True, exist_ok=True)
     # abc can hang under a long temporary path
     os.environ["TMPDIR"] = "/tmp"
 
     # BOTH COPIES
     for root, name in ((gold_root, "unit_gold"), (gate_root, "unit_gate")):
-        if elaborate(root, module, name, params, out) != 0:
+        if elaborate(root, module, name, params, out, wrapper_file) != 0:
             print(f"{module}: {name} does not elaborate, see {out}/{name}.log")
             return 2
     # A line that the parameters leave out of the elaboration changes nothing at all.
