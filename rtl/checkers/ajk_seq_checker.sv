@@ -11,6 +11,8 @@ module ajk_seq_checker #(
 
     input logic [7:0]         cfg_iter_cap,
     input logic               cfg_layered,
+    input logic               cfg_fold2,
+    input logic [3:0]         cfg_row_plain,
     input logic [16*CLU_ENGINES-1:0] cfg_cpass_engine_en,
 
     input logic               host_job_valid,
@@ -24,6 +26,7 @@ module ajk_seq_checker #(
     input logic               seq_rd_valid,
     input logic               seq_rd_first_iter,
     input logic [CLU_ENGINES-1:0] seq_rd_engine_en,
+    input logic [CLU_ENGINES*8-1:0] seq_rd_entry,
     input logic [35:0]        seq_rd_tag,
     input logic               seq_bank,
 
@@ -96,6 +99,29 @@ module ajk_seq_checker #(
             engine_en_held <= seq_rd_engine_en;
         end else if (seq_rd_valid && kind == AJK_KIND_PLAIN) begin
             cpass_open <= 1'b0;
+        end
+    end
+
+    // PLAIN ENTRY MODEL
+    // Plain rows run first in every iteration and own engine 0's entries in pass
+    // order, 8S a row, because commit places the first cluster pass at (plain rows)·8S.
+    logic [2:0]             plain_rows;
+    logic [2:0]             plain_index;
+    logic                   plain_row_end;
+    logic [AJK_ENTRY_W-1:0] plain_entry;
+
+    assign plain_rows    = 3'(cfg_row_plain[0]) + 3'(cfg_row_plain[1]) + 3'(cfg_row_plain[2]) +
+                           3'(cfg_row_plain[3]);
+    assign plain_row_end = seq_rd_valid && kind == AJK_KIND_PLAIN && last && (word == cfg_fold2);
+    assign plain_entry   = cfg_fold2 ? {1'b0, plain_index, word, slot} : {2'b00, plain_index, slot};
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            plain_index <= '0;
+        end else if (seq_job_take) begin
+            plain_index <= '0;
+        end else if (plain_row_end) begin
+            plain_index <= (plain_index + 3'd1 == plain_rows) ? 3'd0 : plain_index + 3'd1;
         end
     end
 
@@ -368,6 +394,9 @@ module ajk_seq_checker #(
     a_plain_engine0: assert property (@(posedge clk) disable iff (!rst_n)
         seq_rd_valid && kind == AJK_KIND_PLAIN |->
             seq_rd_engine_en == CLU_ENGINES'(1) && cpass == '0);
+
+    a_plain_entry: assert property (@(posedge clk) disable iff (!rst_n)
+        seq_rd_valid && kind == AJK_KIND_PLAIN |-> seq_rd_entry[AJK_ENTRY_W-1:0] == plain_entry);
 
     a_cpass_engines_enabled: assert property (@(posedge clk) disable iff (!rst_n)
         seq_rd_valid && kind != AJK_KIND_PLAIN |->
