@@ -45,6 +45,7 @@ package ajk_tb_pkg;
     ajk_test_latency_types latency_types;
     ajk_test_cluster_idle_engine cluster_idle_engine;
     ajk_test_layered_three_types layered_three_types;
+    ajk_test_layered_plain_rows_types layered_plain_rows_types;
     ajk_test_throughput throughput;
     ajk_test_cluster cluster;
     ajk_test_abort abort;
@@ -184,6 +185,10 @@ package ajk_tb_pkg;
       "layered_three_types": begin
         layered_three_types = new(env);
         return layered_three_types;
+      end
+      "layered_plain_rows_types": begin
+        layered_plain_rows_types = new(env);
+        return layered_plain_rows_types;
       end
       "cluster_weights": begin
         code = ajk_codes::overlapping();

@@ -475,3 +475,76 @@ class ajk_test_layered_three_types extends ajk_test;
     env.run_jobs(again);
   endtask
 endclass
+
+// Two plain rows ahead of nine cluster types on two more rows. Engine 0's edge memory then
+// holds both plain rows directly below the entries of the first cluster pass, and in layered
+// every type is a pass of engine 0. The same jobs run in layered and in flooding.
+class ajk_test_layered_plain_rows_types extends ajk_test;
+  function new(ajk_env env);
+    super.new("layered_plain_rows_types", env);
+  endfunction
+
+  static function ajk_code plain_rows_types();
+    ajk_code c = new("plain_rows_types");
+    int plain[2][5][3] = '{
+        '{'{4, 0, 0}, '{4, 1, 2}, '{5, 0, 0}, '{6, 2, 1}, '{7, 0, 0}},
+        '{'{4, 3, 3}, '{5, 1, 0}, '{5, 4, 5}, '{6, 0, 0}, '{7, 5, 2}}
+    };
+    int cluster[2][8][3] = '{
+        '{'{0, 1, 3}, '{0, 4, 3}, '{1, 0, 2}, '{1, 4, 0}, '{2, 2, 5}, '{2, 2, 2}, '{3, 0, 1},
+          '{3, 3, 2}},
+        '{'{0, 3, 1}, '{0, 1, 0}, '{1, 0, 2}, '{1, 1, 3}, '{2, 2, 2}, '{2, 4, 3}, '{3, 1, 3},
+          '{3, 4, 3}}
+    };
+    // rows, slots 1a, 1b, 2a, 2b, and whether the type is its own mirror
+    int types[9][7] = '{
+        '{2, 2, 0, 1, 1, 0, 1},
+        '{2, 2, 4, 5, 5, 4, 1},
+        '{2, 3, 0, 4, 0, 5, 0},
+        '{2, 3, 0, 4, 1, 4, 0},
+        '{2, 3, 1, 3, 1, 3, 0},
+        '{2, 3, 2, 5, 2, 4, 0},
+        '{2, 3, 2, 7, 3, 7, 0},
+        '{3, 3, 0, 5, 1, 4, 0},
+        '{3, 3, 6, 7, 7, 6, 1}
+    };
+    c.set_geometry(6, 6, 4, 8);
+    for (int r = 0; r < 2; r++) begin
+      for (int k = 0; k < 5; k++) c.add_slot(r, plain[r][k][0], plain[r][k][1], plain[r][k][2]);
+    end
+    for (int r = 0; r < 2; r++) begin
+      for (int k = 0; k < 8; k++)
+      c.add_slot(r + 2, cluster[r][k][0], cluster[r][k][1], cluster[r][k][2]);
+    end
+
+    // A self-mirror type names every cluster twice, so its weights are halved.
+    foreach (types[t]) begin
+      int halve = types[t][6];
+      c.add_type(types[t][0], types[t][1], types[t][2], types[t][3], types[t][4], types[t][5],
+                 halve ? 6 : 12, halve ? 5 : 10);
+    end
+    c.set_priors(34);
+    c.prior[4] = 26;
+    c.iter_cap = 20;
+    return c;
+  endfunction
+
+  virtual task body();
+    ajk_code flooding = plain_rows_types();
+    ajk_code layered = flooding.copy("plain_rows_types_layered");
+    ajk_job jobs[$];
+    ajk_job again[$];
+    layered.layered = 1;
+    $display("[%0d] %s, layered passes of engine 0: 2 plain rows, %0d types", env.cycle(),
+             layered.describe(), layered.type_count);
+    env.program_ok(layered);
+    for (int n = 0; n < 12; n++)
+      jobs.push_back(env.random_job(layered, $urandom_range(40_000, 4_000)));
+    env.run_jobs(jobs);
+    $display("[%0d] %s, flooding passes %s", env.cycle(), flooding.describe(),
+             flooding.pass_text(env.engines));
+    env.program_ok(flooding);
+    foreach (jobs[n]) again.push_back(env.syndrome_job(flooding, jobs[n].syndrome));
+    env.run_jobs(again);
+  endtask
+endclass
