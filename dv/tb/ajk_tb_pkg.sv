@@ -26,6 +26,7 @@ package ajk_tb_pkg;
   `include "ajk_tests_control.svh"
   `include "ajk_tests_accuracy.svh"
   `include "ajk_tests_review.svh"
+  `include "ajk_tests_spec.svh"
 
   function automatic ajk_test ajk_make_test(string name, ajk_env env);
     ajk_code code;
@@ -55,6 +56,10 @@ package ajk_tb_pkg;
     ajk_test_review_row_pairs review_row_pairs;
     ajk_test_review_abort_fold2 review_abort_fold2;
     ajk_test_review_commit_then_job review_commit_then_job;
+    ajk_test_reg_rules_edges reg_rules_edges;
+    ajk_test_reset_aimed reset_aimed;
+    ajk_test_reset_first_cycle reset_first_cycle;
+    ajk_test_abort_ignored abort_ignored;
     case (name)
       "reg_access": begin
         reg_access = new(env);
@@ -275,6 +280,22 @@ package ajk_tb_pkg;
       "review_commit_then_job": begin
         review_commit_then_job = new(env);
         return review_commit_then_job;
+      end
+      "reg_rules_edges": begin
+        reg_rules_edges = new(env);
+        return reg_rules_edges;
+      end
+      "reset_aimed": begin
+        reset_aimed = new(env);
+        return reset_aimed;
+      end
+      "reset_first_cycle": begin
+        reset_first_cycle = new(env);
+        return reset_first_cycle;
+      end
+      "abort_ignored": begin
+        abort_ignored = new(env);
+        return abort_ignored;
       end
       default: return null;
     endcase
