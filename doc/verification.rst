@@ -382,3 +382,64 @@ Known gaps
   oldest job before the core takes it counts as ``late``.
 - Cover properties of the bound checkers are printed by ``make coverage``
   but are not part of this plan.
+
+Conflicts and reset
+-------------------
+
+Every row of the Conflicts table of the interface and every rule of its Reset
+section is listed below with the tests whose code checks the outcome, not
+only the stimulus. The abort rows are judged by the scoreboard, which fails a
+result marked aborted unless the test allowed the abort, and compares every
+aborted result with the model stopped at the reported iteration.
+
+=====================================================  ================================
+rule or requests that meet                             tests
+=====================================================  ================================
+read and write of one register in flight together      ``reg_access``
+CFG write while enabled or not idle                    ``reg_access``,
+                                                       ``reg_rules_edges``
+``ENABLE`` 0 to 1 while not idle                       ``reg_access``,
+                                                       ``reg_rules_edges``
+``ENABLE`` cleared in the middle of a packet           ``enable_mid_packet``
+``ABORT`` for a tag not in the core                    ``abort_wrong_tag``,
+                                                       ``abort_next_buffered``,
+                                                       ``abort_ignored``
+``ABORT`` for a job with a packet error                ``abort_ignored``
+``ABORT`` after the job's final check completed        ``abort_after_final``,
+                                                       ``abort_ignored``
+``ABORT`` and convergence at the same check            ``abort_in_check``
+second ``ABORT`` for a job with one pending            ``abort_mid_iteration``,
+                                                       ``abort_ignored``
+new packet while the input buffer holds a job          ``output_backpressure``
+result ready while an output buffer is occupied        ``output_backpressure``,
+                                                       ``abort_result_waiting``
+reset clears every register                            ``reg_access`` (from a random
+                                                       state), ``reset_aimed``
+reset drops every job and both output buffers          ``reset_aimed``,
+                                                       ``reset_traffic``, ``stress``
+no port ready or valid while in reset                  port checker in every test,
+                                                       ``reset_aimed``,
+                                                       ``reset_first_cycle``
+a transfer in the first cycle after reset              ``reset_first_cycle``
+a packet partly received at reset is lost              ``reset_aimed``
+=====================================================  ================================
+
+``reset_aimed`` resets between two beats of a packet, with results held by
+backpressure and jobs in the core and the input buffer, and while ``STATUS``
+shows a commit. After each reset it reads every register against its reset
+value, waits with both outputs ready to see that nothing comes out, and
+decodes again, starting with a packet that is short because framing starts
+again after reset. While ``rst_n`` is low it offers a transfer on every input
+channel and holds both output streams ready. ``reset_first_cycle`` offers a
+write, a read, a commit, a syndrome beat, and all of them together, each in
+the first cycle after a reset taken with jobs in the block. It confirms that
+each was offered in that cycle and checks the written value, the read data,
+the commit code and that the syndrome waits for ``ENABLE`` and is then
+decoded.
+
+Two rules are checked only in part. That the logic leaves reset on the
+second rising edge after ``rst_n`` rises is checked only as no port being
+ready before that edge, because a port may be not ready in any cycle. That a
+taken abort ends its job at the first check that completes after it is held
+only to a bound of 200 cycles (``abort_mid_iteration``, ``abort_in_check``),
+because the checks are not seen at the ports.
