@@ -60,6 +60,7 @@ package ajk_tb_pkg;
     ajk_test_reset_aimed reset_aimed;
     ajk_test_reset_first_cycle reset_first_cycle;
     ajk_test_abort_ignored abort_ignored;
+    ajk_test_packet_lengths packet_lengths;
     case (name)
       "reg_access": begin
         reg_access = new(env);
@@ -296,6 +297,10 @@ package ajk_tb_pkg;
       "abort_ignored": begin
         abort_ignored = new(env);
         return abort_ignored;
+      end
+      "packet_lengths": begin
+        packet_lengths = new(env);
+        return packet_lengths;
       end
       default: return null;
     endcase

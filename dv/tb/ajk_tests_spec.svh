@@ -156,6 +156,45 @@ class ajk_test_reg_rules_edges extends ajk_test_spec;
            "write 0x%08x to 0x%03x %s: resp %0d, model %0d", data, addr, when, resp, want));
   endtask
 
+  // One write driven on the bus directly, its second channel valid gap cycles after the first
+  task split_write(bit [11:0] addr, bit [31:0] value, bit data_first, int gap);
+    bit aw_done = 0;
+    bit w_done = 0;
+    int n = 0;
+    virtual ajk_axil_if vif = env.axil.vif;
+    env.axil.write_lock.get();
+    vif.awaddr  <= addr;
+    vif.wdata   <= value;
+    vif.wstrb   <= 4'hF;
+    vif.awvalid <= !data_first;
+    vif.wvalid  <= data_first;
+    while (!(aw_done && w_done)) begin
+      @(posedge vif.clk);
+      if (vif.awvalid && vif.awready) aw_done = 1;
+      if (vif.wvalid && vif.wready) w_done = 1;
+      n++;
+      vif.awvalid <= !aw_done && (!data_first || n >= gap);
+      vif.wvalid  <= !w_done && (data_first || n >= gap);
+      if (n > 200) begin
+        fail($sformatf("a write with its channels %0d cycles apart was not taken", gap));
+        break;
+      end
+    end
+    vif.awvalid <= 0;
+    vif.wvalid  <= 0;
+    vif.bready  <= 1;
+    n = 0;
+    do begin
+      @(posedge vif.clk);
+      n++;
+    end while (!vif.bvalid && n < 200);
+    if (!vif.bvalid || vif.bresp != 0)
+      fail($sformatf("a write with its channels %0d cycles apart: bvalid %0d bresp %0d", gap,
+                     vif.bvalid, vif.bresp));
+    vif.bready <= 0;
+    env.axil.write_lock.put();
+  endtask
+
   task refused_writes(bit [31:0] image[bit [11:0]], string when);
     foreach (image[a]) begin
       if (a == AJK_REG_CTRL) continue;
@@ -248,6 +287,30 @@ class ajk_test_reg_rules_edges extends ajk_test_spec;
     expect_reg(code_addr[0], code_data[0], "after a refused GEOMETRY write");
     env.wait_drained();
     if (job.status_aborted()) fail("a refused CTRL write took its ABORT bit");
+
+    // ABORT WITH ENABLE CLEARED
+    // CTRL is always writable, so an abort written with ENABLE at 0 is taken.
+    env.program_ok(code);
+    job = job_with_iterations(code, 40, 40_000, 1);
+    job.abort_ok = 1;
+    job.expect_aborted = 1;
+    env.send(job);
+    env.wait_cycles(40);
+    env.expect_write(AJK_REG_CTRL, 32'h0000_0000, 0, "to clear ENABLE with a job in the core");
+    env.enabled = 0;
+    env.expect_write(AJK_REG_CTRL, {16'h0, job.tag, 8'h02}, 0, "to abort with ENABLE at 0");
+    expect_reg(AJK_REG_CTRL, {16'h0, job.tag, 8'h00}, "after an abort with ENABLE at 0");
+    env.wait_drained();
+
+    // WRITE CHANNELS APART
+    // Address and data arrive up to 20 cycles apart in either order. The response must wait
+    // for both, which the port checker asserts, and the write must land.
+    for (int n = 0; n < 8; n++) begin
+      bit [11:0] addr = AJK_REG_PRIOR_BASE + 12'(4 * (n % 8));
+      bit [31:0] value = $urandom & 32'h0000_03FF;
+      split_write(addr, value, n % 2, 1 + 3 * n);
+      expect_reg(addr, value, "after a write whose channels came apart");
+    end
 
     // EVERY CFG REGISTER WHILE NOT IDLE
     // A result held in the output buffers keeps the next job in the core after its end and a
@@ -344,6 +407,7 @@ class ajk_test_reg_rules_edges extends ajk_test_spec;
       end while (wresp != 0 && refused < 20_000);
       env.axil.max_delay = 2;
       if (wresp != 0) fail("GEOMETRY writes were refused long after the job ended");
+      expect_status_bits(1, 0, "once a CFG write was taken");
       foreach (code_addr[n]) env.expect_write(code_addr[n], code_data[n], 0, "once idle");
       $display("round %0d: %0d GEOMETRY writes refused before the block was idle", round, refused);
       env.wait_cycles(200);
@@ -469,6 +533,41 @@ class ajk_test_reset_aimed extends ajk_test_spec;
       env.soft_mon.hold = 0;
       reset_offered($urandom_range(6, 1));
       after_reset(code, "with results held");
+    end
+
+    // A PULSE BETWEEN TWO EDGES
+    // rst_n falls just after a rising edge and rises at the falling edge, so no clock edge sees
+    // it low. The asynchronous reset must still act, with jobs in the core and results held.
+    for (int round = 0; round < 2; round++) begin
+      env.program_ok(code);
+      env.set_backpressure(100);
+      env.res_mon.hold = 1;
+      env.soft_mon.hold = 1;
+      list.delete();
+      list.push_back(quick_job(code, 6));
+      for (int n = 0; n < 3; n++) list.push_back(job_with_iterations(code, 40, 40_000, 1));
+      fork
+        begin
+          fork
+            env.send_all(list);
+          join_none
+          while (list[2].last_beat_cycle == 0) env.wait_cycles(1);
+          env.wait_cycles($urandom_range(200, 20));
+          @(posedge env.clk_if.clk);
+          env.clk_if.rst_n = 0;
+          env.sb.flush();
+          env.enabled = 0;
+          env.active = null;
+          disable fork;
+        end
+      join
+      env.recover();
+      env.res_mon.hold  = 0;
+      env.soft_mon.hold = 0;
+      @(negedge env.clk_if.clk);
+      env.clk_if.rst_n = 1;
+      repeat (2) @(posedge env.clk_if.clk);
+      after_reset(code, "by a pulse between two edges");
     end
 
     // COMMIT IN PROGRESS
@@ -606,8 +705,9 @@ class ajk_test_reset_first_cycle extends ajk_test_spec;
   endtask
 endclass
 
-// Aborts that must be ignored: a job with a packet error, a tag written while no job holds it
-// and a request for a job whose end left the next job of the same tag in the input buffer.
+// Aborts that must be ignored: a job with a packet error, a tag written while no job holds it,
+// a later CTRL write after a taken request, and a request for a job whose end left the next job
+// of the same tag in the input buffer.
 class ajk_test_abort_ignored extends ajk_test_spec;
   function new(ajk_env env);
     super.new("abort_ignored", env);
@@ -684,6 +784,34 @@ class ajk_test_abort_ignored extends ajk_test_spec;
       env.wait_drained();
     end
 
+    // A LATER CTRL WRITE LEAVES A TAKEN REQUEST
+    // Right after the abort, CTRL is written again with another ABORT_TAG: with ABORT for a
+    // tag that no job holds, without ABORT, or clearing ENABLE. The first request stays taken.
+    for (int n = 0; n < 12; n++) begin
+      bit [7:0] other;
+      job = job_with_iterations(code, 40, 40_000, 1);
+      job.abort_ok = 1;
+      job.expect_aborted = 1;
+      other = job.tag ^ 8'h5A;
+      fork
+        env.send(job);
+        begin
+          env.wait_cycles(job.data.size() + $urandom_range(300, 20));
+          env.abort(job.tag);
+          case (n % 3)
+            0: env.abort(other);
+            1: env.expect_write(AJK_REG_CTRL, {16'h0, other, 8'h01}, 0, "after an abort");
+            default: begin
+              env.expect_write(AJK_REG_CTRL, {16'h0, other, 8'h00}, 0, "after an abort");
+              env.enabled = 0;
+            end
+          endcase
+        end
+      join
+      env.wait_drained();
+      if (!env.enabled) env.program_ok(code);
+    end
+
     // REQUEST CLEARED AT THE END OF ITS JOB
     // A result held in the output buffers keeps first in the core after its final check, and
     // second, of the same tag, in the input buffer until every abort write has ended.
@@ -728,5 +856,39 @@ class ajk_test_abort_ignored extends ajk_test_spec;
                        second.describe(), offset));
     end
     $display("abort sweep over a converging job: %0d aborted", aborted);
+  endtask
+endclass
+
+// Packets of every wrong length up to a few beats, and long packets whose beat count reaches
+// powers of two and the tag range, on codes of one, two and three beats. Each gets the result
+// of its packet error, and good packets between them decode.
+class ajk_test_packet_lengths extends ajk_test_spec;
+  function new(ajk_env env);
+    super.new("packet_lengths", env);
+  endfunction
+
+  virtual task body();
+    ajk_code codes[3];
+    int extras[$] = {1, 2, 3, 4, 5, 6, 7, 8, 13, 15, 16, 17, 29, 31, 32, 33, 61, 63, 64, 65, 127,
+                     128, 129, 253, 255, 256, 257};
+    codes[0] = ajk_codes::lift_one();
+    codes[1] = ajk_codes::gross();
+    codes[2] = ajk_codes::lift_max();
+    env.set_backpressure(70);
+    foreach (codes[i]) begin
+      ajk_code code = codes[i];
+      ajk_job list[$];
+      $display("[%0d] %s, %0d beats a packet", env.cycle(), code.describe(), code.synd_beats());
+      env.program_ok(code);
+      for (int short_by = 1; short_by < code.synd_beats(); short_by++) begin
+        list.push_back(env.make_job(code, env.random_error(code, 20_000), AJK_JOB_SHORT, short_by));
+        list.push_back(env.random_job(code, 20_000));
+      end
+      foreach (extras[n]) begin
+        list.push_back(env.make_job(code, env.random_error(code, 20_000), AJK_JOB_LONG, extras[n]));
+        if (n % 3 == 0) list.push_back(env.random_job(code, 20_000));
+      end
+      env.run_jobs(list);
+    end
   endtask
 endclass
