@@ -443,3 +443,12 @@ ready before that edge, because a port may be not ready in any cycle. That a
 taken abort ends its job at the first check that completes after it is held
 only to a bound of 200 cycles (``abort_mid_iteration``, ``abort_in_check``),
 because the checks are not seen at the ports.
+
+The same tests check a few rules outside the table. ``reg_rules_edges``
+writes and reads every misaligned offset next to a register and every
+unmapped offset, and then reads the whole map back unchanged. It also checks
+that a write whose address and data arrive up to 22 cycles apart lands, that
+the first CFG write taken after a job ends leaves that job's records as they
+were, and that ``ITER_CAP`` = 255 reports 255 iterations. ``packet_lengths``
+sends short packets of every length and long packets of up to 257 extra
+beats on codes of one, two and three beats a packet.
