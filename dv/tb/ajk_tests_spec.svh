@@ -1,5 +1,4 @@
-// Register rules at the edges of the map, aimed resets, the first cycle after reset and aborts
-// that must be ignored.
+// Register map edges, aimed resets, packet lengths and ignored aborts.
 
 // Steps that the tests below share: the register map read back, and a reset with a transfer
 // offered on every input while rst_n is low.
@@ -16,7 +15,7 @@ class ajk_test_spec extends ajk_test;
     end
   endfunction
 
-  // Every register except STATUS against the model, and STATUS.ENABLED and ERROR
+  // Every register against the model, STATUS without BUSY and COMMITTING
   task compare_map(bit idle, string when);
     bit [11:0] list[$];
     bit [31:0] data;
@@ -28,8 +27,8 @@ class ajk_test_spec extends ajk_test;
       want = env.model.read(list[n], idle);
       env.read_reg(list[n], data, resp);
       if (list[n] == AJK_REG_STATUS) begin
-        data = data & 32'h0000_00F1;
-        want = want & 32'h0000_00F1;
+        data = data & 32'h0000_00F3;
+        want = want & 32'h0000_00F3;
       end
       if ((data != want || resp != 0) && shown++ < 8)
         fail($sformatf(
@@ -778,6 +777,18 @@ class ajk_test_abort_ignored extends ajk_test_spec;
         join
         env.wait_drained();
       end
+      later = job_with_iterations(code, 40, 40_000, 1);
+      later.tag = tag;
+      env.send(later);
+      env.wait_drained();
+    end
+
+    // ABORT carried by the write that commits, with the block idle
+    for (int n = 0; n < 2; n++) begin
+      bit [7:0] tag = env.new_tag();
+      env.set_enable(0);
+      env.expect_write(AJK_REG_CTRL, {16'h0, tag, 8'h03}, 0, "to commit with ABORT set");
+      env.enabled = 1;
       later = job_with_iterations(code, 40, 40_000, 1);
       later.tag = tag;
       env.send(later);
