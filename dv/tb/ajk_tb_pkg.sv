@@ -61,6 +61,7 @@ package ajk_tb_pkg;
     ajk_test_reset_first_cycle reset_first_cycle;
     ajk_test_abort_ignored abort_ignored;
     ajk_test_packet_lengths packet_lengths;
+    ajk_test_commit_order commit_order;
     case (name)
       "reg_access": begin
         reg_access = new(env);
@@ -301,6 +302,10 @@ package ajk_tb_pkg;
       "packet_lengths": begin
         packet_lengths = new(env);
         return packet_lengths;
+      end
+      "commit_order": begin
+        commit_order = new(env);
+        return commit_order;
       end
       default: return null;
     endcase

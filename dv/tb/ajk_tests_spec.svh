@@ -903,3 +903,93 @@ class ajk_test_packet_lengths extends ajk_test_spec;
     end
   endtask
 endclass
+
+// Configurations that break two commit rules at once, so that the code of the earlier rule in
+// the table must be reported. The type rules are ordered across types: a later type that fails
+// an earlier rule wins over an earlier type that fails a later one.
+class ajk_test_commit_order extends ajk_test_spec;
+  function new(ajk_env env);
+    super.new("commit_order", env);
+  endfunction
+
+  task expect_code(ajk_code code, int want);
+    int got;
+    int rules = code.commit_error(env.cluster_built, env.engines);
+    if (!env.cluster_built && code.type_count > 0) want = rules;
+    if (rules != want)
+      fail($sformatf(
+           "%s: the commit rules give %0d where the test expects %0d", code.name, rules, want));
+    env.configure(code, got, 0);
+    if (got != want) fail($sformatf("%s: commit code %0d, expected %0d", code.name, got, want));
+    if (got == 0) env.set_enable(0);
+  endtask
+
+  // Lift 4 x 1, block 0 = 1 + x + x^2, block 1 = 1 + x^2, and a type whose checks share a third
+  // column.
+  function ajk_code share_code(string name);
+    ajk_code c = new(name);
+    c.set_geometry(4, 1, 1, 2);
+    c.add_slot(0, 0, 0, 0);
+    c.add_slot(0, 0, 1, 0);
+    c.add_slot(0, 0, 2, 0);
+    c.add_slot(0, 1, 0, 0);
+    c.add_slot(0, 1, 2, 0);
+    c.add_type(0, 0, 2, 4, 0, 3);
+    c.set_priors(30);
+    return c;
+  endfunction
+
+  virtual task body();
+    ajk_code c;
+
+    // GEOMETRY AND SLOTS
+    c = ajk_codes::gross();
+    c.name = "lift_and_shape";
+    c.lift_l = 0;
+    c.block_rows = 0;
+    expect_code(c, AJK_ERR_LIFT);
+    c = ajk_codes::gross();
+    c.name = "shape_and_size";
+    c.block_rows = 5;
+    expect_code(c, AJK_ERR_SHAPE);
+    c = ajk_codes::gross();
+    c.name = "size_and_slot";
+    c.set_geometry(12, 12, 1, 3);
+    c.row_weight[0] = 9;
+    expect_code(c, AJK_ERR_SIZE);
+    c = ajk_codes::gross();
+    c.name = "slot_and_duplicate";
+    c.add_slot(0, 0, 3, 0);
+    c.slot_y[0][1] = 6;
+    expect_code(c, AJK_ERR_SLOT);
+    c = ajk_codes::gross();
+    c.name = "duplicate_and_block_mono";
+    c.add_slot(0, 0, 3, 0);
+    expect_code(c, AJK_ERR_DUPLICATE);
+    c = ajk_codes::gross(20, 0);
+    c.name = "block_mono_and_col_weight";
+    c.add_slot(0, 0, 5, 5);
+    c.add_slot(0, 0, 6, 5);
+    expect_code(c, AJK_ERR_BLOCK_MONO);
+
+    // TYPES
+    c = share_code("share_then_bad_slots");
+    c.add_type(0, 0, 0, 0, 1, 1);
+    expect_code(c, AJK_ERR_TYPE_SLOTS);
+    c = share_code("share_then_repeat");
+    c.add_type(0, 0, 2, 4, 0, 3);
+    expect_code(c, AJK_ERR_TYPE_SHARE);
+    c = ajk_codes::cluster_one();
+    c.name = "repeat_then_bad_slots";
+    c.add_type(0, 0, 2, 1, 1, 0);
+    c.add_type(0, 0, 0, 0, 1, 1);
+    expect_code(c, AJK_ERR_TYPE_SLOTS);
+    c = ajk_codes::cluster_one();
+    c.name = "count_and_repeat";
+    for (int t = 1; t < 17; t++) c.add_type(0, 0, 1, 2, 0, 1);
+    expect_code(c, AJK_ERR_TYPE_COUNT);
+
+    // A good commit clears STATUS.ERROR, and the block decodes afterwards.
+    decode_random(ajk_codes::gross(), 4, 5_000, 20_000);
+  endtask
+endclass
