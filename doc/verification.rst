@@ -451,4 +451,6 @@ that a write whose address and data arrive up to 22 cycles apart lands, that
 the first CFG write taken after a job ends leaves that job's records as they
 were, and that ``ITER_CAP`` = 255 reports 255 iterations. ``packet_lengths``
 sends short packets of every length and long packets of up to 257 extra
-beats on codes of one, two and three beats a packet.
+beats on codes of one, two and three beats a packet. ``commit_order`` breaks
+two commit rules at once and expects the code of the earlier rule, also where
+a later cluster type fails an earlier rule than the type before it.
