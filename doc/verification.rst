@@ -425,8 +425,9 @@ a packet partly received at reset is lost              ``reset_aimed``
 =====================================================  ================================
 
 ``reset_aimed`` resets between two beats of a packet, with results held by
-backpressure and jobs in the core and the input buffer, and while ``STATUS``
-shows a commit. After each reset it reads every register against its reset
+backpressure and jobs in the core and the input buffer, while ``STATUS``
+shows a commit, and with a pulse of ``rst_n`` between two clock edges. After
+each reset it reads every register against its reset
 value, waits with both outputs ready to see that nothing comes out, and
 decodes again, starting with a packet that is short because framing starts
 again after reset. While ``rst_n`` is low it offers a transfer on every input
@@ -444,8 +445,8 @@ taken abort ends its job at the first check that completes after it is held
 only to a bound of 200 cycles (``abort_mid_iteration``, ``abort_in_check``),
 because the checks are not seen at the ports.
 
-The same tests check a few rules outside the table. ``reg_rules_edges``
-writes and reads every misaligned offset next to a register and every
+Three more tests check rules outside the table. ``reg_rules_edges`` writes
+and reads the misaligned offsets next to thirteen registers and every
 unmapped offset, and then reads the whole map back unchanged. It also checks
 that a write whose address and data arrive up to 22 cycles apart lands, that
 the first CFG write taken after a job ends leaves that job's records as they
