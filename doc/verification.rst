@@ -99,15 +99,15 @@ every test. A test runs on every build its row names.
      - port checker, every test
      - none
    * - reset clears every register and job, no port ready while in reset
-     - ``reg_access`` (reset values), ``reset_traffic``, ``stress``, port
-       checker
+     - ``reg_access`` (reset values), ``reset_aimed``, ``reset_traffic``,
+       ``stress``, port checker
      - ``cg_stream.cp_event.reset_job_in_block``, ``reset_result_held``
    * - a transfer in the first cycle after reset is handled
-     - ``reset_traffic``, ``stress``
+     - ``reset_first_cycle``, ``reset_traffic``, ``stress``
      - ``cg_stream.cp_event.write_first_cycle``, ``read_first_cycle``,
        ``syndrome_first_cycle``
    * - a packet partly received at reset is lost
-     - ``reset_traffic``, ``stress``
+     - ``reset_aimed``, ``reset_traffic``, ``stress``
      - ``cg_stream.cp_event.reset_mid_packet``
    * - register map, reset values, unused bits
      - ``reg_access``
@@ -369,10 +369,6 @@ is printed beside it.
 Known gaps
 ----------
 
-- No test aims a reset between two beats of a syndrome packet or at a result
-  held by backpressure, and the random resets of ``reset_traffic`` and
-  ``stress`` have not landed there, so ``cg_stream.cp_event.reset_mid_packet``
-  and ``reset_result_held`` are excluded with that reason.
 - ``make coverage`` measures only the three shipped builds. The builds with
   one, two and four engines are checked against the model by ``make test``
   and add nothing to the coverage figures.
@@ -385,3 +381,76 @@ Known gaps
   but are not part of this plan.
 - No test aims an abort at a tag that the job in the core shares with a
   waiting job.
+
+Conflicts and reset
+-------------------
+
+Every row of the Conflicts table of the interface and every rule of its Reset
+section is listed below with the tests whose code checks the outcome, not
+only the stimulus. The abort rows are judged by the scoreboard, which fails a
+result marked aborted unless the test allowed the abort, and compares every
+aborted result with the model stopped at the reported iteration.
+
+=====================================================  ================================
+rule or requests that meet                             tests
+=====================================================  ================================
+read and write of one register in flight together      ``reg_access``
+CFG write while enabled or not idle                    ``reg_access``,
+                                                       ``reg_rules_edges``
+``ENABLE`` 0 to 1 while not idle                       ``reg_access``,
+                                                       ``reg_rules_edges``
+``ENABLE`` cleared in the middle of a packet           ``enable_mid_packet``
+``ABORT`` for a tag not in the core                    ``abort_wrong_tag``,
+                                                       ``abort_next_buffered``,
+                                                       ``abort_ignored``
+``ABORT`` for a job with a packet error                ``abort_ignored``
+``ABORT`` after the job's final check completed        ``abort_after_final``,
+                                                       ``abort_ignored``
+``ABORT`` and convergence at the same check            ``abort_in_check``
+second ``ABORT`` for a job with one pending            ``abort_mid_iteration``,
+                                                       ``abort_ignored``
+new packet while the input buffer holds a job          ``output_backpressure``
+result ready while an output buffer is occupied        ``output_backpressure``,
+                                                       ``abort_result_waiting``
+reset clears every register                            ``reg_access`` (from a random
+                                                       state), ``reset_aimed``
+reset drops every job and both output buffers          ``reset_aimed``,
+                                                       ``reset_traffic``, ``stress``
+no port ready or valid while in reset                  port checker in every test,
+                                                       ``reset_aimed``,
+                                                       ``reset_first_cycle``
+a transfer in the first cycle after reset              ``reset_first_cycle``
+a packet partly received at reset is lost              ``reset_aimed``
+=====================================================  ================================
+
+``reset_aimed`` resets between two beats of a packet, with results held by
+backpressure and jobs in the core and the input buffer, while ``STATUS``
+shows a commit, and with a pulse of ``rst_n`` between two clock edges. After
+each reset it reads every register against its reset
+value, waits with both outputs ready to see that nothing comes out, and
+decodes again, starting with a packet that is short because framing starts
+again after reset. While ``rst_n`` is low it offers a transfer on every input
+channel and holds both output streams ready. ``reset_first_cycle`` offers a
+write, a read, a commit, a syndrome beat, and all of them together, each in
+the first cycle after a reset taken with jobs in the block. It confirms that
+each was offered in that cycle and checks the written value, the read data,
+the commit code and that the syndrome waits for ``ENABLE`` and is then
+decoded.
+
+Two rules are checked only in part. That the logic leaves reset on the
+second rising edge after ``rst_n`` rises is checked only as no port being
+ready before that edge, because a port may be not ready in any cycle. That a
+taken abort ends its job at the first check that completes after it is held
+only to a bound of 200 cycles (``abort_mid_iteration``, ``abort_in_check``),
+because the checks are not seen at the ports.
+
+Three more tests check rules outside the table. ``reg_rules_edges`` writes
+and reads the misaligned offsets next to thirteen registers and every
+unmapped offset, and then reads the whole map back unchanged. It also checks
+that a write whose address and data arrive up to 22 cycles apart lands, that
+the first CFG write taken after a job ends leaves that job's records as they
+were, and that ``ITER_CAP`` = 255 reports 255 iterations. ``packet_lengths``
+sends short packets of every length and long packets of up to 257 extra
+beats on codes of one, two and three beats a packet. ``commit_order`` breaks
+two commit rules at once and expects the code of the earlier rule, also where
+a later cluster type fails an earlier rule than the type before it.
