@@ -80,8 +80,9 @@ port                       dir   width  meaning
 Both AXI4-Stream masters hold ``tdata``, ``tuser`` and ``tlast`` stable while
 ``tvalid`` is high and ``tready`` is low, and never drop ``tvalid`` before the
 transfer. The register slave handles one write and one read at a time. It
-accepts a write when both the address and the data are present, and answers
-every write and read with exactly one response.
+accepts a write when both the address and the data are present, raising
+``AWREADY`` and ``WREADY`` together for one cycle, and answers every write and
+read with exactly one response.
 
 Reset
 -----
@@ -95,7 +96,9 @@ core and both output buffers, and returns the block to idle with
 While the logic is in reset every ready and valid output is 0, so no port
 accepts or offers a transfer. A transfer offered in the first cycle after
 reset ends is handled normally. A packet that was partly received when reset
-asserted is lost, and the sender must restart it from its first beat.
+asserted is lost, and the sender must restart it from its first beat. A
+register access that has not been answered when reset asserts gets no
+response.
 
 Registers
 ---------
@@ -143,8 +146,10 @@ offset       name            type  contents
 - ``ERROR`` holds the code of the last failed commit, and is cleared by a
   successful one.
 
-With ``CLUSTER_ENABLE`` = 0, ``TYPES``, ``TYPE`` and ``WEIGHT`` read as 0
-and writes to them are answered OKAY and ignored.
+With ``CLUSTER_ENABLE`` = 0, ``TYPES``, ``TYPE`` and ``WEIGHT`` read as 0.
+A write to them with every ``WSTRB`` bit set is answered OKAY and ignored,
+whether or not the block is enabled or idle, and a partial ``WSTRB`` is
+answered SLVERR as on every register.
 
 ``PRIOR`` value −512 is used as −511. ``DAMPING`` is the fraction α in
 sixteenths. ``ITER_CAP`` may be 0, in which case only the prior check runs.
