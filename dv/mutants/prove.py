@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Sequential equivalence of one RTL unit against a mutated copy, proved with SymbiYosys.
 
-Usage: prove.py GOLD_ROOT GATE_ROOT FILE OUT_DIR [NAME=VALUE ...]
+Usage: prove.py GOLD_ROOT GATE_ROOT FILE OUT_DIR [NAME=VALUE ...] [TOP=MODULE]
+                [--equal-state] [--differ-when=FLOP:TERMS ...] [--induction=DEPTH]
 
 GOLD_ROOT and GATE_ROOT each hold an rtl/ folder with ajk.f. FILE (rtl/ajk_x.v) names the
 unit, whose module has the file's name. NAME=VALUE overrides a parameter of the unit in both
@@ -9,6 +10,15 @@ copies, such as LANES=2. TOP=MODULE proves the wrapper dv/formal/MODULE.sv inste
 the unit together with the logic that drives it and may carry assumptions of its own. Exit
 status 0 means the proof passed, 1 that it failed or gave no answer, 2 that it could not be
 set up.
+
+--equal-state also asserts in every cycle that every flop of the mutated copy equals its
+twin, and makes each of these flops a cut point (see equal_state). Flops whose own definition
+differs between the copies are left out. --differ-when=FLOP:TERMS implies --equal-state and
+asserts the named flop equal to its twin as well, though not as a cut point, except where
+every term holds, each term NAME=VALUE or NAME=LOW..HIGH over the original copy's signals
+(host_commit_state_q=0..6). These assertions are proved together with the outputs, so they
+only strengthen the proof. --induction=DEPTH proves by k-induction to that depth in place of
+pdr. Both are unbounded.
 """
 
 import json
@@ -21,6 +31,7 @@ from pathlib import Path
 CLOCK = "clk"
 RESET = "rst_n"
 ENGINE = "abc pdr"
+INDUCTION_ENGINE = "smtbmc bitwuzla"
 TIMEOUT = int(os.environ.get("MUTANTS_PROOF_TIMEOUT", "900"))
 
 # Flops with an asynchronous reset or load are left out. Their output shows the reset value
@@ -173,7 +184,262 @@ def pair_state(rtlil):
     return "\n".join(lines[:end] + added + lines[end:]), count, unpaired
 
 
-def sby_file():
+# STATE EQUALITY
+FLOP_CELL = re.compile(r"^\$(a?l?dffs?r?e?|s?dffc?e?|ff)$")
+
+
+def flop_cells(lines):
+    """Every flop cell of the flat miter by the signal it drives, with its parameters and
+    constant inputs."""
+    flops = {}
+    cell = None
+    for number, line in enumerate(lines):
+        words = line.split()
+        if words[:1] == ["cell"]:
+            cell = {"type": words[1], "q": None, "params": []}
+        elif cell is not None and words[:1] == ["parameter"]:
+            cell["params"].append(" ".join(words[1:]))
+        elif cell is not None and words[:2] == ["connect", "\\Q"]:
+            cell["q"] = " ".join(words[2:])
+            cell["line"] = number
+        elif cell is not None and words[:1] == ["connect"] and len(words) > 2 and words[2][:1].isdigit():
+            # a constant load value, such as a reset value
+            cell["params"].append(" ".join(words[1:]))
+        elif words == ["end"] and cell is not None:
+            if FLOP_CELL.match(cell["type"]) and cell["q"]:
+                flops[cell["q"]] = cell
+            cell = None
+    return flops
+
+
+def wire_width(lines, name):
+    for line in lines:
+        words = line.split()
+        if words[:1] == ["wire"] and words[-1] == name:
+            return int(words[2]) if words[1] == "width" else 1
+    raise ValueError(f"no signal {name} in the miter")
+
+
+def compare_cell(kind, wire, signal, width, value):
+    return [
+        f"  wire {wire}",
+        f"  cell {kind} {wire}_cell",
+        "    parameter \\A_SIGNED 0",
+        "    parameter \\B_SIGNED 0",
+        f"    parameter \\A_WIDTH {width}",
+        f"    parameter \\B_WIDTH {width}",
+        "    parameter \\Y_WIDTH 1",
+        f"    connect \\A {signal}",
+        f"    connect \\B {width}'{value:0{width}b}",
+        f"    connect \\Y {wire}",
+        "  end",
+    ]
+
+
+def and_cell(wire, a, b):
+    return [
+        f"  wire {wire}",
+        f"  cell $and {wire}_cell",
+        "    parameter \\A_SIGNED 0",
+        "    parameter \\B_SIGNED 0",
+        "    parameter \\A_WIDTH 1",
+        "    parameter \\B_WIDTH 1",
+        "    parameter \\Y_WIDTH 1",
+        f"    connect \\A {a}",
+        f"    connect \\B {b}",
+        f"    connect \\Y {wire}",
+        "  end",
+    ]
+
+
+def differ_condition(lines, spec, added):
+    """Cells for the original copy's state in which the named flop may differ from its twin.
+
+    spec is FLOP:TERM[,TERM], each TERM NAME=VALUE or NAME=LOW..HIGH over signals of the
+    unit. Returns the flop and the wire that is 1 in that state.
+    """
+    flop, terms = spec.split(":", 1)
+    result = None
+    for index, term in enumerate(terms.split(",")):
+        name, low, high = re.match(r"^([\w.\[\]]+)=(\d+)(?:\.\.(\d+))?$", term).groups()
+        signal = f"\\gold.{name}"
+        width = wire_width(lines, signal)
+        wire = f"$differ_{len(added)}_{index}"
+        if high is None:
+            added += compare_cell("$eq", wire, signal, width, int(low))
+        else:
+            added += compare_cell("$ge", f"{wire}_low", signal, width, int(low))
+            added += compare_cell("$le", f"{wire}_high", signal, width, int(high))
+            added += and_cell(wire, f"{wire}_low", f"{wire}_high")
+        if result is not None:
+            added += and_cell(f"{wire}_and", result, wire)
+            wire = f"{wire}_and"
+        result = wire
+    return flop, result
+
+
+def equal_state(rtlil, differ_specs=()):
+    """Asserts in every cycle that each flop of the mutated copy equals its twin.
+
+    A flop whose cell differs from its twin (such as a changed reset value) is left free,
+    and so is one without a twin, unless a differ spec names it. A named flop is asserted
+    equal to its twin outside the state that its spec gives. Returns the new text, the
+    number of flops asserted and the flops left free.
+
+    Every other flop is also a cut point: the mutated copy's logic reads the original's
+    flop in its place, and the assertion compares the two registers. This is sound, because
+    the substitution changes nothing in a cycle in which the assertion holds, and the proof
+    fails in the first cycle in which it does not. The two copies' logic then merges where
+    it is alike, which a SAT solver could not prove equal on its own in the time.
+    """
+    lines = rtlil.split("\n")
+    start = next(i for i, line in enumerate(lines) if line.strip() == "module \\miter")
+    end = next(i for i in range(start, len(lines)) if lines[i] == "end")
+    flops = flop_cells(lines[start:end])
+    added = ["  wire $state_check", "  connect $state_check 1'1"]
+
+    # the start assumptions of pair_state, which must keep comparing the registers
+    start_checks = {}
+    in_start_check = False
+    for number in range(start, end):
+        words = lines[number].split()
+        if words[:1] == ["cell"]:
+            in_start_check = words[1:2] == ["$eq"] and words[2].startswith("$start_compare")
+        elif in_start_check and words[:2] == ["connect", "\\B"]:
+            start_checks.setdefault(" ".join(words[2:]), []).append(number)
+    enables = {}
+    for spec in differ_specs:
+        flop, allowed = differ_condition(lines[start:end], spec, added)
+        enable = f"$state_check_{len(enables)}"
+        added += [
+            f"  wire {enable}",
+            f"  wire {enable}_outside",
+            f"  cell $not {enable}_not",
+            "    parameter \\A_SIGNED 0",
+            "    parameter \\A_WIDTH 1",
+            "    parameter \\Y_WIDTH 1",
+            f"    connect \\A {allowed}",
+            f"    connect \\Y {enable}_outside",
+            "  end",
+            f"  cell $and {enable}_and",
+            "    parameter \\A_SIGNED 0",
+            "    parameter \\B_SIGNED 0",
+            "    parameter \\A_WIDTH 1",
+            "    parameter \\B_WIDTH 1",
+            "    parameter \\Y_WIDTH 1",
+            f"    connect \\A {enable}_outside",
+            "    connect \\B $state_check",
+            f"    connect \\Y {enable}",
+            "  end",
+        ]
+        enables[f"\\gold.{flop}"] = enable
+    free = []
+    terms = []
+    declarations = []
+    count = 0
+    for q, cell in sorted(flops.items()):
+        if "\\gold." not in q:
+            continue
+        twin = flops.get(q.replace("\\gold.", "\\gate."))
+        changed = twin is not None and (twin["type"] != cell["type"] or twin["params"] != cell["params"])
+        if twin is None or (changed and q not in enables):
+            free.append(q.replace("\\gold.", ""))
+            continue
+        width = next(p.split()[1] for p in cell["params"] if p.startswith("\\WIDTH"))
+        twin_q = q.replace("\\gold.", "\\gate.")
+        register = twin_q
+        if q not in enables:
+            # cut point
+            register = f"$twin{count}"
+            lines[start + twin["line"]] = lines[start + twin["line"]].replace(twin_q, register)
+            declarations.append(f"  wire width {width} {register}")
+            added.append(f"  connect {twin_q} {q}")
+            for number in start_checks.get(twin_q, []):
+                lines[number] = f"    connect \\B {register}"
+        added += [
+            f"  wire $state_equal{count}",
+            f"  cell $eq $state_compare{count}",
+            "    parameter \\A_SIGNED 0",
+            "    parameter \\B_SIGNED 0",
+            f"    parameter \\A_WIDTH {width}",
+            f"    parameter \\B_WIDTH {width}",
+            "    parameter \\Y_WIDTH 1",
+            f"    connect \\A {q}",
+            f"    connect \\B {register}",
+            f"    connect \\Y $state_equal{count}",
+            "  end",
+        ]
+        terms.append((f"$state_equal{count}", enables.pop(q, "$state_check")))
+        count += 1
+    if enables:
+        raise ValueError(f"no flop {' '.join(enables)} in the miter")
+
+    # The output checks join the state checks in one assertion, so that pdr proves one
+    # property and does not have to find the state equalities again for every output.
+    kept = []
+    index = start
+    while index < end:
+        words = lines[index].split()
+        if words[:2] == ["cell", "$check"]:
+            close = next(i for i in range(index, end) if lines[i].strip() == "end")
+            block = [line.split() for line in lines[index:close]]
+            if ["parameter", "\\FLAVOR", '"assert"'] in block:
+                ports = {w[1]: w[2] for w in block if w[:1] == ["connect"] and len(w) == 3}
+                terms.append((ports["\\A"], ports["\\EN"]))
+                while kept and kept[-1].strip().startswith("attribute"):
+                    kept.pop()
+                index = close + 1
+                continue
+        kept.append(lines[index])
+        index += 1
+    conjunction = []
+    for number, (value, enable) in enumerate(terms):
+        added += [
+            f"  wire $term_off{number}",
+            f"  wire $term{number}",
+            f"  cell $not $term_not{number}",
+            "    parameter \\A_SIGNED 0",
+            "    parameter \\A_WIDTH 1",
+            "    parameter \\Y_WIDTH 1",
+            f"    connect \\A {enable}",
+            f"    connect \\Y $term_off{number}",
+            "  end",
+            f"  cell $or $term_or{number}",
+            "    parameter \\A_SIGNED 0",
+            "    parameter \\B_SIGNED 0",
+            "    parameter \\A_WIDTH 1",
+            "    parameter \\B_WIDTH 1",
+            "    parameter \\Y_WIDTH 1",
+            f"    connect \\A {value}",
+            f"    connect \\B $term_off{number}",
+            f"    connect \\Y $term{number}",
+            "  end",
+        ]
+        conjunction.append(f"$term{number}")
+    added += [
+        "  wire $all_equal",
+        "  cell $reduce_and $all_equal_cell",
+        "    parameter \\A_SIGNED 0",
+        f"    parameter \\A_WIDTH {len(conjunction)}",
+        "    parameter \\Y_WIDTH 1",
+        f"    connect \\A {{ {' '.join(reversed(conjunction))} }}",
+        "    connect \\Y $all_equal",
+        "  end",
+        "  cell $assert $all_equal_assert",
+        "    connect \\A $all_equal",
+        "    connect \\EN 1'1",
+        "  end",
+    ]
+    # a wire comes before the cells that use it
+    return "\n".join(lines[:start] + kept[:1] + declarations + kept[1:] + added + lines[end:]), count, free
+
+
+def sby_file(induction=0, merge=False):
+    """abc pdr, or k-induction to the given depth where the miter asks for it.
+
+    merge lets the copies share their logic where it reads the same signals, which the cut
+    points of equal_state bring about. Flops with an unknown start value are not merged.
+    """
     return "\n".join([
         "[tasks]",
         "prove",
@@ -181,17 +447,19 @@ def sby_file():
         "",
         "[options]",
         "prove: mode prove",
+        f"prove: depth {induction}" if induction else "",
         "cover: mode cover",
         "cover: depth 8",
         f"timeout {TIMEOUT}",
         "",
         "[engines]",
-        f"prove: {ENGINE}",
+        f"prove: {INDUCTION_ENGINE if induction else ENGINE}",
         "cover: smtbmc yices",
         "",
         "[script]",
         "read_rtlil miter.il",
         "prep -top miter",
+        "opt_merge -keepdc" if merge else "",
         "",
         "[files]",
         "miter.il",
@@ -205,10 +473,19 @@ def main():
         return 2
     gold_root, gate_root = Path(sys.argv[1]).resolve(), Path(sys.argv[2]).resolve()
     unit_file, out = sys.argv[3], Path(sys.argv[4]).resolve()
-    params = [p for p in sys.argv[5:] if not p.startswith("TOP=")]
+    options = [a for a in sys.argv[5:] if a.startswith("--")]
+    params = [p for p in sys.argv[5:] if not p.startswith("TOP=") and not p.startswith("--")]
     tops = [p.split("=", 1)[1] for p in sys.argv[5:] if p.startswith("TOP=")]
     module = tops[-1] if tops else Path(unit_file).stem
     wrapper_file = f"dv/formal/{module}.sv" if tops else ""
+    strengthen = "--equal-state" in options
+    depths = [o.split("=", 1)[1] for o in options if o.startswith("--induction=")]
+    differ = [o.split("=", 1)[1] for o in options if o.startswith("--differ-when=")]
+    if (strengthen + len(depths) + len(differ) != len(options) or len(depths) > 1 or
+            not all(d.isdigit() and int(d) > 0 for d in depths)):
+        print(f"unknown or repeated option in: {' '.join(options)}")
+        return 2
+    strengthen = strengthen or bool(differ)
     out.mkdir(parents=True, exist_ok=True)
     # abc can hang under a long temporary path
     os.environ["TMPDIR"] = "/tmp"
@@ -240,16 +517,19 @@ def main():
         print(f"{module}: miter does not build, see {out}/miter.log")
         return 2
     text, paired, unpaired = pair_state((out / "flat.il").read_text())
+    if strengthen:
+        text, checked, free = equal_state(text, differ)
+        print(f"{module}: {checked} flops asserted equal to their twins, free: {' '.join(free) or 'none'}")
     (out / "miter.il").write_text(text)
 
     # PROOF
-    (out / "miter.sby").write_text(sby_file())
+    (out / "miter.sby").write_text(sby_file(int(depths[0]) if depths else 0, strengthen))
     results = {}
     for task in ("prove", "cover"):
         run(["sby", "-f", "miter.sby", task], out, out / f"{task}.log")
         done = re.findall(r"DONE \((\w+), rc=\d+\)", (out / f"{task}.log").read_text())
         results[task] = done[-1] if done else "ERROR"
-    where = ", ".join(params) if params else "full size"
+    where = ", ".join(params + options) if params or options else "full size"
     print(f"{module} at {where}: proof {results['prove']}, reset release cover {results['cover']} "
           f"({paired} flops start equal, {unpaired} without a twin)")
     if results["prove"] == "FAIL":
