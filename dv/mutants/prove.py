@@ -202,7 +202,7 @@ def flop_cells(lines):
         elif cell is not None and words[:2] == ["connect", "\\Q"]:
             cell["q"] = " ".join(words[2:])
             cell["line"] = number
-        elif cell is not None and words[:1] == ["connect"] and len(words) > 2 and words[2][:1].isdigit():
+        elif cell is not None and words[:1] == ["connect"] and words[2:3] and words[2][0].isdigit():
             # a constant load value, such as a reset value
             cell["params"].append(" ".join(words[1:]))
         elif words == ["end"] and cell is not None:
@@ -341,7 +341,7 @@ def equal_state(rtlil, differ_specs=()):
         if "\\gold." not in q:
             continue
         twin = flops.get(q.replace("\\gold.", "\\gate."))
-        changed = twin is not None and (twin["type"] != cell["type"] or twin["params"] != cell["params"])
+        changed = twin is not None and (twin["type"], twin["params"]) != (cell["type"], cell["params"])
         if twin is None or (changed and q not in enables):
             free.append(q.replace("\\gold.", ""))
             continue
@@ -431,7 +431,8 @@ def equal_state(rtlil, differ_specs=()):
         "  end",
     ]
     # a wire comes before the cells that use it
-    return "\n".join(lines[:start] + kept[:1] + declarations + kept[1:] + added + lines[end:]), count, free
+    text = lines[:start] + kept[:1] + declarations + kept[1:] + added + lines[end:]
+    return "\n".join(text), count, free
 
 
 def sby_file(induction=0, merge=False):
@@ -519,7 +520,8 @@ def main():
     text, paired, unpaired = pair_state((out / "flat.il").read_text())
     if strengthen:
         text, checked, free = equal_state(text, differ)
-        print(f"{module}: {checked} flops asserted equal to their twins, free: {' '.join(free) or 'none'}")
+        print(f"{module}: {checked} flops asserted equal to their twins, "
+              f"free: {' '.join(free) or 'none'}")
     (out / "miter.il").write_text(text)
 
     # PROOF
