@@ -1,11 +1,7 @@
 LAYPNR        ?= laypnr
-PNR_UNITS     ?= ajk_cnu ajk_msg ajk_seq ajk_vnu ajk_out ajk_host ajk_clu
+PNR_UNITS     ?= ajk_host ajk_vnu ajk_cnu ajk_msg ajk_seq ajk_out ajk_clu
 PNR_TOP       ?= ajk_cnu
 PNR_PARAMS    ?= $(or $(PNR_PARAMS_$(PNR_TOP)),LANES=4)
-
-# The commit walk of the host unit pads its lane index to the 7-bit lane
-# count, and the padding has a negative width below 32 lanes.
-PNR_PARAMS_ajk_host = LANES=32
 PNR_CORES     ?= 3
 PNR_CONFIG    ?= syn/config.mk
 PNR_DIR        = $(BUILD)/pnr/$(PNR_TOP)
