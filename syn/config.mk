@@ -28,8 +28,9 @@ export MACRO_PLACE_HALO  = 2 2
 
 # The sequencer and the output unit take whole configuration or posterior
 # words on their ports (about 1,500 and 6,300 pins at four lanes), and the
-# host unit drives the whole configuration (about 7,600 pins at 32 lanes), so
-# their dies are sized by the pins rather than the cells.
+# host unit drives the whole configuration and takes the soft record (about
+# 7,500 pins at four lanes), so their dies are sized by the pins rather than
+# the cells.
 ifeq ($(DESIGN_NAME),ajk_seq)
 export CORE_UTILIZATION  = 25
 endif
@@ -47,8 +48,8 @@ export SETUP_SLACK_MARGIN = 0
 
 # Share of new cells that the second hold repair may add (percent). The host
 # unit's die is sized by its pins, so its clock tree reaches the registers
-# about 320 ps after the ports, and the registers loaded from its inputs
-# through little logic need chains of hold buffers (about 32,000 in all).
+# about 250 ps after the ports, and the registers loaded from its inputs
+# through little logic need chains of hold buffers (about 40,000 in all).
 export AJK_HOLD_BUFFER_PERCENT = 40
 ifeq ($(DESIGN_NAME),ajk_host)
 export AJK_HOLD_BUFFER_PERCENT = 100
