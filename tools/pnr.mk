@@ -17,12 +17,17 @@ PNR_EQ_IN      = $(PNR_EQ_DIR)/in
 PNR_EQ_WALL   ?= 1800
 
 # The behavioural RAM array drives its read data unknown in every cycle that
-# does not follow a read, and the netlist holds some value there. For a unit
-# with such an array (the cluster unit's prefix memories at four lanes) an
-# unknown of the reference is taken as a don't-care, because as a free value
-# the proof found no answer in 30 minutes.
-PNR_EQ_X          = $(or $(PNR_EQ_X_$(PNR_TOP)),free)
-PNR_EQ_X_ajk_clu  = dont_care
+# does not follow a read. With that unknown as a free value the proof of the
+# cluster unit (prefix memories in flops at four lanes) found no answer in 30
+# minutes. For such a unit the reference is read from a copy of the wrapper
+# that reads the addressed word in every cycle, which is one legal value of
+# the unknown and the one synthesis takes for the wrapper alone. Every other
+# unknown of the reference stays free.
+PNR_EQ_X          = free
+PNR_EQ_RAM_READ   = $(or $(PNR_EQ_RAM_READ_$(PNR_TOP)),as_written)
+PNR_EQ_RAM_READ_ajk_clu = every_cycle
+PNR_EQ_RAM_RTL    = rtl/ajk_ram_sp.v
+PNR_EQ_FILE_LIST  = $(if $(filter every_cycle,$(PNR_EQ_RAM_READ)),$(PNR_EQ_IN)/ref.f,$(SYNTH_FILE_LIST))
 
 # the routed netlist against the slow-corner libraries that synthesis used
 PNR_EQ_LIBS    = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
@@ -74,9 +79,16 @@ pnr-equiv:
 	@echo "equivalence fail" > $(PNR_EQ_DIR)/status
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "pnr-equiv: no routed netlist"; exit 1; }
 	@cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_IN)/routed.v
+	@if [ "$(PNR_EQ_RAM_READ)" = every_cycle ]; then \
+	  sed -e 's/rdata_q <= {WIDTH{1.bx}};/rdata_q <= mem[ram_addr];/' $(PNR_EQ_RAM_RTL) \
+	    > $(PNR_EQ_IN)/ajk_ram_sp.v; \
+	  grep -q "1'bx" $(PNR_EQ_IN)/ajk_ram_sp.v && { echo "pnr-equiv: unknown read data left in the RAM copy"; exit 1; }; \
+	  sed -e 's|^$(PNR_EQ_RAM_RTL)$$|$(PNR_EQ_IN)/ajk_ram_sp.v|' $(SYNTH_FILE_LIST) > $(PNR_EQ_IN)/ref.f; \
+	  grep -qx '$(PNR_EQ_IN)/ajk_ram_sp.v' $(PNR_EQ_IN)/ref.f || { echo "pnr-equiv: $(PNR_EQ_RAM_RTL) not in $(SYNTH_FILE_LIST)"; exit 1; }; \
+	fi
 	$(SYNTH) ref --top $(PNR_TOP) $(foreach p,$(PNR_PARAMS),-G $(p)) -DAJK_RAM_MACROS=1 \
 	  $(foreach lib,$(SYNTH_MACRO_LIBS),--lib $(lib)) --findings $(PNR_EQ_IN)/findings.txt \
-	  -o $(PNR_EQ_IN)/ref.v -f $(SYNTH_FILE_LIST) > $(PNR_EQ_DIR)/ref.log 2>&1
+	  -o $(PNR_EQ_IN)/ref.v -f $(PNR_EQ_FILE_LIST) > $(PNR_EQ_DIR)/ref.log 2>&1
 	@{ echo "input_paths:"; \
 	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	   echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
