@@ -26,6 +26,7 @@ package ajk_tb_pkg;
   `include "ajk_tests_control.svh"
   `include "ajk_tests_accuracy.svh"
   `include "ajk_tests_review.svh"
+  `include "ajk_tests_soak.svh"
 
   function automatic ajk_test ajk_make_test(string name, ajk_env env);
     ajk_code code;
@@ -55,6 +56,7 @@ package ajk_tb_pkg;
     ajk_test_review_row_pairs review_row_pairs;
     ajk_test_review_abort_fold2 review_abort_fold2;
     ajk_test_review_commit_then_job review_commit_then_job;
+    ajk_test_soak soak;
     case (name)
       "reg_access": begin
         reg_access = new(env);
@@ -275,6 +277,10 @@ package ajk_tb_pkg;
       "review_commit_then_job": begin
         review_commit_then_job = new(env);
         return review_commit_then_job;
+      end
+      "soak", "soak_reset": begin
+        soak = new(name, env, name == "soak_reset");
+        return soak;
       end
       default: return null;
     endcase
