@@ -39,6 +39,7 @@ class ajk_test_soak extends ajk_test;
   int refused_writes;
   int busy_windows;
   int reach_checks;
+  int code_kinds[string];  // committed codes by class, for the summary
 
   function new(string name, ajk_env env, bit with_resets);
     super.new(name, env);
@@ -607,10 +608,49 @@ class ajk_test_soak extends ajk_test;
     code = next;
     env.program_ok(code);
     commits++;
+    tally(code);
     bound = longint'(code.iter_cap + 2) * iteration_bound(code) + 3_000;
     if (bound > job_bound) job_bound = bound;
     pick_knobs();
   endtask
+
+  local function void count_kind(string kind);
+    code_kinds[kind] = code_kinds.exists(kind) ? code_kinds[kind] + 1 : 1;
+  endfunction
+
+  local function void tally(ajk_code c);
+    int sizes[$];
+    int types = env.cluster_built ? c.type_count : 0;
+    bit two_rows = 0;
+    bit mirror = 0;
+    bit idle = 0;
+    bit full = 0;
+    if (c.lift_size() == 1) count_kind("lift_one");
+    else if (c.lift_l == AJK_MAX_LIFT && c.lift_m == AJK_MAX_LIFT) count_kind("lift_max");
+    else count_kind((c.fold() == 2) ? "fold_two" : "fold_one");
+    count_kind(c.layered ? "layered" : "flooding");
+    count_kind($sformatf("rows_%0d", c.block_rows));
+    if (types == 0) count_kind("plain");
+    else if (types <= 3) count_kind("types_1_3");
+    else if (types < AJK_MAX_TYPES) count_kind("types_4_15");
+    else count_kind("types_16");
+    for (int t = 0; t < types; t++) begin
+      if (c.type_row1[t] != c.type_row2[t]) two_rows = 1;
+      if (c.type_self_mirror(t)) mirror = 1;
+    end
+    c.cluster_passes(types, env.engines, sizes);
+    foreach (sizes[p]) begin
+      if (sizes[p] < env.engines) idle = 1;
+      if (sizes[p] == env.engines && env.engines > 1) full = 1;
+    end
+    if (two_rows) count_kind("cross_row");
+    if (mirror) count_kind("self_mirror");
+    if (idle) count_kind("engine_idle");
+    if (full) count_kind("pass_full");
+    if (c.damping == 15) count_kind("damping_max");
+    if (c.iter_cap == 0) count_kind("cap_zero");
+    if (c.prior[0] == 511 || c.prior[0] == -512) count_kind("prior_saturating");
+  endfunction
 
   // RESET
   // Aims: 0 anywhere, 1 between two beats of a packet, 2 with a result held, 3 with a job in
@@ -745,5 +785,10 @@ class ajk_test_soak extends ajk_test;
              aborts_right, aborts_wrong, reach_checks);
     $display("%0d register reads, %0d refused writes, %0d busy windows", reads, refused_writes,
              busy_windows);
+    begin
+      string text = "committed codes:";
+      foreach (code_kinds[kind]) text = {text, $sformatf(" %s %0d", kind, code_kinds[kind])};
+      $display("%s", text);
+    end
   endfunction
 endclass
