@@ -199,8 +199,43 @@ class ajk_test_soak extends ajk_test;
     end
   endfunction
 
+  // A cluster code of the library with its types permuted and thinned, and random weights,
+  // priors and decode settings. The library codes hold the most types, up to sixteen.
+  local function ajk_code library_code(string name);
+    ajk_code base;
+    ajk_code c;
+    int order[$];
+    int keep;
+    case ($urandom_range(7, 0))
+      0, 1: base = ajk_codes::sixteen_type();
+      2: base = ajk_codes::twelve_type();
+      3: base = ajk_codes::four_type();
+      4: base = ajk_codes::three_type();
+      5: base = ajk_codes::overlapping();
+      6: base = ajk_codes::lift_max(20, 1);
+      default: base = ajk_codes::self_mirror();
+    endcase
+    for (int t = 0; t < base.type_count; t++) order.push_back(t);
+    if ($urandom_range(1, 0)) order.shuffle();
+    keep = ($urandom_range(1, 0) == 0) ? base.type_count : $urandom_range(base.type_count, 1);
+    c = base.copy(name);
+    c.type_count = 0;
+    for (int n = 0; n < keep; n++) begin
+      int t = order[n];
+      c.add_type(base.type_row1[t], base.type_row2[t], base.type_s1a[t], base.type_s1b[t],
+                 base.type_s2a[t], base.type_s2b[t], pick_weight(), pick_weight());
+    end
+    return c;
+  endfunction
+
   function ajk_code random_code(string name);
     ajk_code c;
+    if (env.cluster_built && $urandom_range(2, 0) == 0) begin
+      c = library_code(name);
+      pick_settings(c);
+      if (c.commit_error(1) == AJK_ERR_NONE) return c;
+      fail($sformatf("%s: a library code with fewer types does not commit", c.describe()));
+    end
     forever begin
       int l;
       int m;
@@ -222,21 +257,25 @@ class ajk_test_soak extends ajk_test;
                          $urandom_range(m - 1, 0)));
       end
       if (env.cluster_built && $urandom_range(2, 0) != 0) begin
-        for (int n = $urandom_range(4, 1); n > 0; n--)
+        for (int n = $urandom_range(8, 1); n > 0; n--)
           plant_cycle(c, $urandom_range(c.block_rows - 1, 0), $urandom_range(c.block_rows - 1, 0));
       end
       if (c.commit_error(1) != AJK_ERR_NONE) continue;
       if (env.cluster_built && $urandom_range(4, 0) != 0) add_types(c);
-      pick_priors(c);
-      c.damping = ($urandom_range(2, 0) == 0) ? 0 : $urandom_range(15, 0);
-      c.layered = $urandom_range(1, 0);
-      case ($urandom_range(9, 0))
-        0: c.iter_cap = 0;
-        1: c.iter_cap = $urandom_range(40, 20);
-        default: c.iter_cap = $urandom_range(10, 1);
-      endcase
+      pick_settings(c);
       if (c.commit_error(1) == AJK_ERR_NONE) return c;
     end
+  endfunction
+
+  local function void pick_settings(ajk_code c);
+    pick_priors(c);
+    c.damping = ($urandom_range(2, 0) == 0) ? 0 : $urandom_range(15, 0);
+    c.layered = $urandom_range(1, 0);
+    case ($urandom_range(9, 0))
+      0: c.iter_cap = 0;
+      1: c.iter_cap = $urandom_range(40, 20);
+      default: c.iter_cap = $urandom_range(10, 1);
+    endcase
   endfunction
 
   // Cycles that one iteration of a code may take: every pass reads and re-reads its words,
@@ -463,7 +502,7 @@ class ajk_test_soak extends ajk_test;
            ));
   endtask
 
-  // A write to any register but CTRL while enabled, with the model's answer.
+  // A write to any register but CTRL, with the model's answer for a block that is not idle.
   task refused_write(bit idle);
     bit [11:0] addr;
     bit [31:0] data = $urandom;
