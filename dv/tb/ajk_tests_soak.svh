@@ -267,13 +267,19 @@ class ajk_test_soak extends ajk_test;
     end
   endfunction
 
+  // Caps near the top of the 8-bit field go only to codes with short iterations.
   local function void pick_settings(ajk_code c);
     pick_priors(c);
     c.damping = ($urandom_range(2, 0) == 0) ? 0 : $urandom_range(15, 0);
     c.layered = $urandom_range(1, 0);
-    case ($urandom_range(9, 0))
+    case ($urandom_range(11, 0))
       0: c.iter_cap = 0;
-      1: c.iter_cap = $urandom_range(40, 20);
+      1, 2: c.iter_cap = $urandom_range(40, 20);
+      3: begin
+        c.iter_cap = 20;
+        if (iteration_bound(c) <= 200)
+          c.iter_cap = $urandom_range(1, 0) ? 255 : $urandom_range(254, 128);
+      end
       default: c.iter_cap = $urandom_range(10, 1);
     endcase
   endfunction
@@ -389,9 +395,12 @@ class ajk_test_soak extends ajk_test;
   endfunction
 
   // ABORTS
+  // Only the two oldest jobs without a result can be in the core. A later one waits in the
+  // input buffer for the whole write, so an abort of its tag must be ignored.
   local function void allow_abort(bit [7:0] tag);
-    foreach (env.sb.res_queue[n]) if (env.sb.res_queue[n].tag == tag) env.sb.res_queue[n].abort_ok = 1;
-    if (sending != null && sending.tag == tag) sending.abort_ok = 1;
+    foreach (env.sb.res_queue[n]) begin
+      if (n <= 1 && env.sb.res_queue[n].tag == tag) env.sb.res_queue[n].abort_ok = 1;
+    end
   endfunction
 
   local function bit [7:0] unused_tag();
@@ -424,6 +433,8 @@ class ajk_test_soak extends ajk_test;
         env.cycle() > target.last_beat_cycle + 4;
     allow_abort(tag);
     env.abort(tag);
+    allow_abort(tag);
+    @(posedge env.clk_if.clk);
     allow_abort(tag);
     if (target == null) aborts_wrong++;
     else aborts_right++;
@@ -600,7 +611,7 @@ class ajk_test_soak extends ajk_test;
     send_job(second);
     env.wait_cycles($urandom_range(60, 1));
     env.read_status(status);
-    if (status[AJK_STAT_IDLE] || !status[AJK_STAT_ENABLED])
+    if (status[AJK_STAT_IDLE] || !status[AJK_STAT_BUSY] || !status[AJK_STAT_ENABLED])
       fail($sformatf("STATUS 0x%08x with a result held and a job behind it", status));
     if (env.model.loaded != env.active) void'(env.model.load(env.active));
     refused_write(0);
@@ -626,6 +637,14 @@ class ajk_test_soak extends ajk_test;
     env.expect_write(AJK_REG_CTRL, 32'h1, 0, "to commit again once idle");
     commits++;
     env.enabled = 1;
+  endtask
+
+  // Every result has been taken, so the last job was packed long ago.
+  task check_idle();
+    bit [31:0] status;
+    env.read_status(status);
+    if (!status[AJK_STAT_IDLE] || status[AJK_STAT_BUSY] || status[AJK_STAT_COMMITTING])
+      fail($sformatf("STATUS 0x%08x with every result taken", status));
   endtask
 
   // The last job's records stay held while the next code is committed.
@@ -783,17 +802,18 @@ class ajk_test_soak extends ajk_test;
     commit_code(random_code("soak_0"));
     while (accepted < target_jobs) begin
       batches++;
-      per_batch = $urandom_range(120, 20);
+      per_batch = (code.iter_cap > 40) ? $urandom_range(12, 4) : $urandom_range(120, 20);
       $display("[%0d] batch %0d, %0d jobs accepted: %s, passes %s", env.cycle(), batches,
                accepted, code.describe(), code.pass_text(env.engines));
       next = random_code($sformatf("soak_%0d", batches));
-      if (with_resets && $urandom_range(2, 0) == 0) begin
+      if (with_resets && $urandom_range(1, 0) == 0) begin
         reset_batch(per_batch, next);
         continue;
       end
       batch(per_batch);
       if ($urandom_range(3, 0) == 0) busy_window();
       env.wait_drained(int'(4 * job_bound));
+      check_idle();
       if ($urandom_range(3, 0) == 0) reconfigure_held(next);
       else commit_code(next);
     end
