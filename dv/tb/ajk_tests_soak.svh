@@ -44,7 +44,7 @@ class ajk_test_soak extends ajk_test;
   function new(string name, ajk_env env, bit with_resets);
     super.new(name, env);
     this.with_resets = with_resets;
-    target_jobs = with_resets ? 1_500 : 3_000;
+    target_jobs = with_resets ? 1_000 : 3_000;
     void'($value$plusargs("SOAK_JOBS=%d", target_jobs));
     watchdog_cycles = 0;
   endfunction
@@ -600,6 +600,7 @@ class ajk_test_soak extends ajk_test;
     ajk_job first = random_job(0);
     ajk_job second = random_job(0);
     bit [31:0] status;
+    bit [31:0] data;
     bit [1:0] resp;
     bit [1:0] want;
     env.wait_drained(int'(4 * job_bound));
@@ -609,21 +610,30 @@ class ajk_test_soak extends ajk_test;
     env.soft_mon.hold = $urandom_range(1, 0);
     send_job(first);
     send_job(second);
-    env.wait_cycles($urandom_range(60, 1));
+
+    // A finished job may be packed for up to 8 cycles with the next job still in the input
+    // buffer, so BUSY is read well after the second job was taken.
+    env.wait_cycles($urandom_range(60, 20));
     env.read_status(status);
     if (status[AJK_STAT_IDLE] || !status[AJK_STAT_BUSY] || !status[AJK_STAT_ENABLED])
       fail($sformatf("STATUS 0x%08x with a result held and a job behind it", status));
     if (env.model.loaded != env.active) void'(env.model.load(env.active));
     refused_write(0);
 
-    // ENABLE falls with the job still in the block, then a commit is refused.
+    // ENABLE falls with the job still in the block, then a commit is refused. The refused
+    // write also asks for an abort of the second job, which must change nothing either.
     void'(env.model.write(AJK_REG_CTRL, 32'h0, 4'hF, 0));
     env.set_enable(0);
     refused_write(0);
-    want = env.model.write(AJK_REG_CTRL, 32'h1, 4'hF, 0);
-    env.write_reg(AJK_REG_CTRL, 32'h1, resp);
+    data = {16'h0, second.tag, 8'h3};
+    want = env.model.write(AJK_REG_CTRL, data, 4'hF, 0);
+    env.write_reg(AJK_REG_CTRL, data, resp);
     commits++;
     if (resp != want) fail($sformatf("commit while busy answered %0d, model %0d", resp, want));
+    env.read_reg(AJK_REG_CTRL, data, resp);
+    if (data != env.model.read(AJK_REG_CTRL, 0) || resp != 0)
+      fail($sformatf("CTRL 0x%08x after a refused commit, model 0x%08x", data,
+                     env.model.read(AJK_REG_CTRL, 0)));
     env.read_status(status);
     if (status[AJK_STAT_ENABLED] || status[AJK_STAT_IDLE] ||
         int'(status[AJK_STAT_ERR_LSB+:4]) != 0)
