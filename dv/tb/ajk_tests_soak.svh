@@ -17,6 +17,7 @@ class ajk_test_soak extends ajk_test;
   // traffic state
   bit batch_done;
   ajk_job sending;
+  bit [7:0] last_tag;
   ajk_job accepted_jobs[$];
   bit dropped[int];  // job ids whose results a reset dropped
   int hold_epoch;  // counts holds, so that an abort check can tell whether one came between
@@ -323,6 +324,9 @@ class ajk_test_soak extends ajk_test;
       for (int c = 0; c < code.rows(); c++) s[c] = ($urandom_range(99, 0) < density);
       job = new(code, env.new_tag(), s, kind, extra);
     end
+    // Tags need not be unique, and a pending abort must not outlive its job.
+    if ($urandom_range(19, 0) == 0) job.tag = last_tag;
+    last_tag = job.tag;
     return job;
   endfunction
 
@@ -359,8 +363,8 @@ class ajk_test_soak extends ajk_test;
         last_packets  = packets;
         last_progress = env.cycle();
       end else if (env.cycle() - last_progress > job_bound) begin
-        $display("hang: %0d jobs without a result, syndrome tvalid %0d tready %0d", env.sb.pending(),
-                 env.synd.vif.tvalid, env.synd.vif.tready);
+        $display("hang: %0d jobs without a result, syndrome tvalid %0d tready %0d",
+                 env.sb.pending(), env.synd.vif.tvalid, env.synd.vif.tready);
         foreach (env.sb.res_queue[n]) $display("  waiting: %s", job_text(env.sb.res_queue[n]));
         if (sending != null) $display("  offered: %s", job_text(sending));
         $display("%s", code_text(code));
@@ -373,17 +377,19 @@ class ajk_test_soak extends ajk_test;
   // REPORTS
   function string code_text(ajk_code c);
     string text = c.describe();
-    text = {text, $sformatf("\n  priors %0d %0d %0d %0d %0d %0d %0d %0d", c.prior[0], c.prior[1],
-                            c.prior[2], c.prior[3], c.prior[4], c.prior[5], c.prior[6], c.prior[7])};
+    text = {text, "\n  priors"};
+    foreach (c.prior[g]) text = {text, $sformatf(" %0d", c.prior[g])};
     for (int r = 0; r < c.block_rows; r++) begin
       text = {text, $sformatf("\n  row %0d:", r)};
       for (int k = 0; k < c.row_weight[r]; k++)
-        text = {text, $sformatf(" (%0d x%0d y%0d)", c.slot_bcol[r][k], c.slot_x[r][k], c.slot_y[r][k])};
+        text = {text, $sformatf(" (%0d x%0d y%0d)", c.slot_bcol[r][k], c.slot_x[r][k],
+                                c.slot_y[r][k])};
     end
     for (int t = 0; t < c.type_count; t++)
-      text = {text, $sformatf("\n  type %0d: rows %0d %0d, slots %0d %0d / %0d %0d, weights %0d %0d",
-                              t, c.type_row1[t], c.type_row2[t], c.type_s1a[t], c.type_s1b[t],
-                              c.type_s2a[t], c.type_s2b[t], c.type_w_rem[t], c.type_w_pair[t])};
+      text = {text, $sformatf("\n  type %0d: rows %0d %0d, slots %0d %0d / %0d %0d,", t,
+                              c.type_row1[t], c.type_row2[t], c.type_s1a[t], c.type_s1b[t],
+                              c.type_s2a[t], c.type_s2b[t]),
+              $sformatf(" weights %0d %0d", c.type_w_rem[t], c.type_w_pair[t])};
     return text;
   endfunction
 
@@ -611,12 +617,20 @@ class ajk_test_soak extends ajk_test;
     send_job(first);
     send_job(second);
 
-    // A finished job may be packed for up to 8 cycles with the next job still in the input
-    // buffer, so BUSY is read well after the second job was taken.
-    env.wait_cycles($urandom_range(60, 20));
-    env.read_status(status);
-    if (status[AJK_STAT_IDLE] || !status[AJK_STAT_BUSY] || !status[AJK_STAT_ENABLED])
-      fail($sformatf("STATUS 0x%08x with a result held and a job behind it", status));
+    // A finished job is packed for up to 8 cycles while the next one may still wait in the
+    // input buffer, so BUSY must be seen within a few reads rather than at the first.
+    env.wait_cycles($urandom_range(60, 1));
+    begin
+      longint unsigned start = env.cycle();
+      bit busy_seen = 0;
+      do begin
+        env.read_status(status);
+        busy_seen |= status[AJK_STAT_BUSY];
+        if (status[AJK_STAT_IDLE] || !status[AJK_STAT_ENABLED])
+          fail($sformatf("STATUS 0x%08x with a result held and a job behind it", status));
+      end while (!busy_seen && env.cycle() < start + 40);
+      if (!busy_seen) fail("STATUS.BUSY stayed 0 with a result held and a job behind it");
+    end
     if (env.model.loaded != env.active) void'(env.model.load(env.active));
     refused_write(0);
 
