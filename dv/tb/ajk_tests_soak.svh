@@ -47,7 +47,10 @@ class ajk_test_soak extends ajk_test;
     this.with_resets = with_resets;
     target_jobs = with_resets ? 1_000 : 3_000;
     void'($value$plusargs("SOAK_JOBS=%d", target_jobs));
-    watchdog_cycles = 0;
+
+    // The progress watchdog below catches a hang within one job's bound. This limit only ends
+    // a run that the testbench itself has stalled.
+    watchdog_cycles = longint'(target_jobs) * 2_000 + 2_000_000;
   endfunction
 
   // RANDOM CODES
