@@ -27,6 +27,7 @@ package ajk_tb_pkg;
   `include "ajk_tests_accuracy.svh"
   `include "ajk_tests_review.svh"
   `include "ajk_tests_spec.svh"
+  `include "ajk_tests_soak.svh"
 
   function automatic ajk_test ajk_make_test(string name, ajk_env env);
     ajk_code code;
@@ -63,6 +64,7 @@ package ajk_tb_pkg;
     ajk_test_abort_ignored abort_ignored;
     ajk_test_packet_lengths packet_lengths;
     ajk_test_commit_order commit_order;
+    ajk_test_soak soak;
     case (name)
       "reg_access": begin
         reg_access = new(env);
@@ -311,6 +313,10 @@ package ajk_tb_pkg;
       "commit_order": begin
         commit_order = new(env);
         return commit_order;
+      end
+      "soak", "soak_reset": begin
+        soak = new(name, env, name == "soak_reset");
+        return soak;
       end
       default: return null;
     endcase
