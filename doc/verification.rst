@@ -21,6 +21,16 @@ with one, two and four engines (``engines1``, ``engines2``, ``engines4``). The s
 which measures line and branch coverage of the RTL and the covergroups of
 ``dv/tb/ajk_coverage.svh``.
 
+Two soak tests mix what the directed tests do one at a time. ``soak`` commits
+a new random legal code every 20 to 120 jobs (every lift class, one to four
+block rows, up to sixteen cluster types in grouped or broken pass order,
+both schedules, damping and caps up to 255) and runs about 3,000 jobs with
+random syndromes, aborts with right and wrong tags, register reads and
+refused writes while busy, and random holds on both output streams.
+``soak_reset`` adds resets aimed anywhere, with an access in the first cycle
+after each. Both account for every accepted job and end on a progress
+watchdog if no packet moves within the code's bound.
+
 Cover points
 ------------
 
@@ -162,7 +172,8 @@ every test. A test runs on every build its row names.
      - ``cg_config.cp_cross_row.yes``, ``cp_self_mirror.yes``,
        ``cp_pass_types.*``
    * - layered schedule
-     - ``layered_cross_row``, ``layered_lift_max``, ``layered_plain_9x9``
+     - ``layered_cross_row``, ``layered_lift_max``, ``layered_plain_9x9``,
+       ``layered_plain_rows_types``
      - ``cg_config.x_schedule.*``
    * - syndrome packet of ``ceil(rows / 64)`` beats, tag from the first beat
      - scoreboard
