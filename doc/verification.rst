@@ -380,6 +380,9 @@ is printed beside it.
 Known gaps
 ----------
 
+- ``make coverage`` leaves out ``soak``, whose 3,000 jobs ran past the
+  15-minute limit of a coverage run. ``soak_reset`` runs the same generator
+  with resets and is measured.
 - ``make coverage`` measures only the three shipped builds. The builds with
   one, two and four engines are checked against the model by ``make test``
   and add nothing to the coverage figures.

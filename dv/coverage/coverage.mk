@@ -23,15 +23,17 @@ COV_SOURCES   := $(shell cat rtl/ajk.f rtl/ajk_checkers.f dv/formal/ajk_formal_c
 
 # BUILDS AND TESTS
 # The default build runs every row of the test list that names it, except the reduced accuracy
-# run, which is the longest and reaches no line, branch or bin that the others miss. The other
-# two builds run the tests that reach what differs in them: plain rows only, the register image
+# run, which is the longest and reaches no line, branch or bin that the others miss, and soak,
+# whose 3,000 jobs ran past the 15-minute limit of a coverage run. soak_reset runs the same
+# generator with resets and is measured instead. make test runs both in every build they name.
+# The other two builds run the tests that reach what differs in them: plain rows only, the register image
 # without cluster types, and output buffers without a soft stream.
 COV_BUILDS            := default no_cluster no_soft
 COV_PARAMS_default    :=
 COV_PARAMS_no_cluster := -GCLUSTER_ENABLE=0
 COV_PARAMS_no_soft    := -GSOFT_OUTPUT_ENABLE=0
 
-COV_TESTS_default    := $(shell awk 'NF >= 5 && $$1 ~ /^[a-z]/ && $$1 != "accuracy_reduced" && \
+COV_TESTS_default    := $(shell awk 'NF >= 5 && $$1 ~ /^[a-z]/ && $$1 != "accuracy_reduced" && $$1 != "soak" && \
                           ($$4 == "all" || $$4 ~ /(^|,)default(,|$$)/) { print $$1 "." $$2 }' \
                           $(COV_TEST_LIST))
 COV_TESTS_no_cluster := reg_access.base commit_rules.base decode_random_codes.third \
