@@ -240,3 +240,77 @@ estimate's t, residual weight and posteriors.
 Hardware timing does not change any value above. In flooding the hardware
 starts iteration t + 1 before the check of x̂(t) completes and drops it when
 the check passes, and in layered it waits for the check.
+
+Post-processor
+--------------
+
+The post-processor runs ordered-statistics decoding with a combination
+sweep (OSD-CS) over GF(2). The code, the natural order of checks and
+columns and the block column of a column are those of the decoder. Let
+rows and columns be the configured counts, s the job's syndrome and L_q the
+soft value of column q (12 bits, signed). The cost of column q is
+c_q = ``COST[C]`` of its block column C. Sets of columns and vectors over
+GF(2) are used alike, and ⊕ is their exclusive or.
+
+Bypass
+~~~~~~
+
+The hard decision is x̂_q = 1 exactly when L_q < 0. When H·x̂ = s and
+``MODE.FORCE`` is 0, the result is x̂ and the job does no elimination.
+
+Order
+~~~~~
+
+The columns are sorted by L ascending, the likeliest errors first, and
+equal values by ascending natural index. This is a permutation π of
+0 … columns − 1, and position t of the order holds column π(t).
+
+Pivots and reduction
+~~~~~~~~~~~~~~~~~~~~
+
+The columns are taken in order. Each keeps a vector v (its column of H)
+and a tag T (a set of columns, empty at first). For every pivot k found so
+far, in the order in which the pivots were found, v is reduced: when v is 1
+at pivot k's check, v ⊕= v_k and T ⊕= T_k. If v is then nonzero, the column
+becomes pivot number r (r counts the pivots so far). Its check is the
+lowest-numbered check at which v is 1, and its tag is T ⊕ {q}, so that
+H·T_k = v_k. Otherwise the column is a non-pivot with tag A = T, and
+H·A = h_q.
+
+The number of pivots is the rank r of H. Every pivot's vector is 1 at its
+own check and 0 at the checks of the pivots before it.
+
+After the last column the syndrome is reduced the same way and never
+becomes a pivot. What is left of it is the residual z, and its tag is e0,
+so that H·e0 = s ⊕ z. z is zero exactly when s lies in the image of H. For
+such a syndrome e0 and every A are the same whatever elimination method
+finds them. The stated order of reduction and choice of check make them
+exact for a syndrome outside the image too.
+
+Candidates
+~~~~~~~~~~
+
+The non-pivot columns in the order are n1, n2, …, nN with N = columns − r
+and tags A1 … AN. With ``K`` and λ = ``LAMBDA`` from ``SEARCH``, the
+candidates and their indices are:
+
+- index 0: e0;
+- index i for 1 ≤ i ≤ K: e0 ⊕ A_i ⊕ {n_i};
+- index K + 1 + p for 1 ≤ i < j ≤ λ: e0 ⊕ A_i ⊕ A_j ⊕ {n_i, n_j}, where
+  p = (i − 1)·λ − i·(i − 1)/2 + (j − i − 1) numbers the pairs in
+  lexicographic order from 0.
+
+A candidate that names a non-pivot past nN is skipped, and keeps its index.
+Every candidate has the syndrome of e0.
+
+Choice and result
+~~~~~~~~~~~~~~~~~
+
+The cost of a candidate is the sum of c_q over its columns (at most
+r + 2 columns of 255, so 16 bits never overflow). The result e is the
+candidate of least cost, and of those the one with the lowest index. The
+result reports ``RANK`` = r, ``INDEX`` and ``COST`` of e, ``RESIDUAL`` =
+weight of H·e ⊕ s and ``SOLVED`` = 1 exactly when that weight is 0, both
+computed again from e.
+
+With ``K`` = λ = 0 the post-processor is OSD-0 and returns e0.

@@ -312,3 +312,305 @@ second ``ABORT`` for a job with one pending            no further effect
 new packet while the input buffer holds a job          ``tready`` low until the buffer is free
 result ready while an output buffer is occupied        the core waits, nothing is dropped
 =====================================================  ===========================================
+
+Post-processor
+--------------
+
+``ajk_osd_top`` is the ordered-statistics post-processor. It takes a job's
+syndrome and the soft values that a BP decoder left for the job's columns,
+and returns a correction that reproduces the syndrome whenever the syndrome
+lies in the image of H. It has its own registers and streams, and it can be
+used alone. Its syndrome stream and its result stream have the formats of
+the decoder's, and its soft input stream has the format of the decoder's
+soft stream, so that it sits behind the decoder:
+
+- The syndrome stream goes to both blocks through an AXI4-Stream broadcaster
+  that remembers which output has taken the current beat. A plain fork with
+  the two ``tready`` ANDed would repeat a beat to the block that took it
+  while the other was full.
+- The decoder's soft stream feeds the post-processor's soft input. The
+  decoder sends exactly one soft record for every syndrome packet it accepts,
+  also for aborted jobs and for packets with a length error (an all-zero
+  record).
+- Both blocks should share their reset. A reset of one alone costs error
+  results for the jobs in flight (see Pairing), and later jobs pair again.
+
+The algorithm, to the bit, is in the algorithm notes (Post-processor).
+
+Post-processor parameters
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===================  =======  =================================================
+parameter            default  meaning
+===================  =======  =================================================
+``MAX_ROWS``         144      checks, and stages of the elimination chain
+``MAX_COLS``         288      columns
+``MAX_SINGLES``      128      largest ``K``
+``MAX_LAMBDA``       16       largest λ
+===================  =======  =================================================
+
+The defaults are the capacity of the requirements. Smaller values are used
+only for formal proofs and layout. The ``SIZE`` and ``SEARCH`` commit rules
+follow the parameters, and the ``CAPACITY`` register reports them.
+
+Post-processor ports
+~~~~~~~~~~~~~~~~~~~~
+
+``clk``, ``rst_n``, the AXI4-Lite slave (``s_axil_*``), the syndrome stream
+(``s_axis_synd_*``) and the result stream (``m_axis_res_*``) have the names,
+widths and handshake rules of the decoder's ports. The soft input is an
+AXI4-Stream slave:
+
+=========================  ====  =====  ================================================
+port                       dir   width  meaning
+=========================  ====  =====  ================================================
+``s_axis_soft_tvalid``     in    1      soft beat valid
+``s_axis_soft_tready``     out   1      soft beat ready
+``s_axis_soft_tdata``      in    64     four soft columns
+``s_axis_soft_tuser``      in    8      job tag, sampled on the first beat
+``s_axis_soft_tlast``      in    1      last beat of the soft record
+=========================  ====  =====  ================================================
+
+Post-processor reset
+~~~~~~~~~~~~~~~~~~~~
+
+Reset behaves as the decoder's. ``rst_n`` asserts asynchronously and is
+released through a two-stage synchronizer. While the logic is in reset every
+ready and valid output is 0. Reset clears every writable register and every
+counter to zero, empties the syndrome FIFO and both order banks, drops the
+job in the core and the result buffer, and leaves ``CTRL.ENABLE`` at 0.
+A packet partly received on either input is lost, and its sender must
+restart it from its first beat. A result partly sent is cut off without its
+``tlast``, and the receiver must discard it. A register access that has not
+been answered gets no response. A transfer offered in the first cycle after
+reset ends is handled normally.
+
+Post-processor registers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``GEOMETRY``, ``ROW`` and ``SLOT`` have the offsets and fields of the
+decoder's registers, so that software writes one image of the base matrix
+to both blocks. Every other decoder offset maps no register here. Registers
+are 32 bits, unused bits read as 0 and are ignored on write, and every
+writable register resets to 0.
+
+===========  ================  ====  ===========================================
+offset       name              type  contents
+===========  ================  ====  ===========================================
+0x000        ``ID``            RO    0xA6D5 [31:16]
+0x004        ``CTRL``          RW    ``ENABLE`` [0]
+0x008        ``STATUS``        RO    ``ENABLED`` [0], ``IDLE`` [1], ``BUSY`` [2],
+                                     ``COMMITTING`` [3], ``ERROR`` [7:4]
+0x00C        ``GEOMETRY``      CFG   ``LIFT_L`` [3:0], ``LIFT_M`` [7:4],
+                                     ``BLOCK_ROWS`` [10:8], ``BLOCK_COLS`` [15:12]
+0x018        ``CAPACITY``      RO    ``MAX_ROWS`` [7:0], ``MAX_SINGLES`` [15:8],
+                                     ``MAX_COLS`` [24:16], ``MAX_LAMBDA`` [29:25]
+0x020 + 4r   ``ROW[r]``        CFG   slot count ``d`` of block row r [3:0], r = 0..3
+0x100 +      ``SLOT[r][k]``    CFG   ``BLOCK_COL`` [2:0], ``X_EXP`` [7:4],
+0x20r + 4k                           ``Y_EXP`` [11:8], r = 0..3, k = 0..7
+0x300        ``MODE``          CFG   ``FORCE`` [0]
+0x304        ``SEARCH``        CFG   ``K`` [7:0], ``LAMBDA`` [12:8]
+0x320 + 4c   ``COST[c]``       CFG   cost of a column of block column c [7:0],
+                                     unsigned, c = 0..7
+0x380        ``SYND_COUNT``    RO    syndrome packets received
+0x384        ``SOFT_COUNT``    RO    soft records received
+0x388        ``RES_COUNT``     RO    results sent
+0x38C        ``BYP_COUNT``     RO    results sent of bypassed jobs
+===========  ================  ====  ===========================================
+
+``STATUS`` fields:
+
+- ``ENABLED`` mirrors ``CTRL.ENABLE``.
+- ``IDLE`` is 1 when no packet is partly received on either input, the
+  syndrome FIFO and both order banks are empty and the core holds no job.
+  A result waiting in the result buffer does not count.
+- ``BUSY`` is 1 while the core holds a job.
+- ``COMMITTING`` is 1 while a configuration is being validated.
+- ``ERROR`` holds the code of the last failed commit, and is cleared by a
+  successful one.
+
+The counters are 32 bits and wrap. A packet or record counts when its
+``tlast`` beat is accepted, whatever its length, and a result when its
+``tlast`` beat is sent. ``BYP_COUNT`` counts results with ``OSD`` = 0 and
+``ERROR`` = 0.
+
+The register access rules of the decoder hold, with these differences.
+``CTRL`` has no abort, and every ``CTRL`` write that is not refused stores
+``ENABLE``. A write that changes ``ENABLE`` from 0 to 1 while idle starts a
+commit that takes at most 256 cycles, with the write response held until it
+ends. ``MODE`` is a configuration register like the others, so ``FORCE``
+changes only while the block is disabled and idle.
+
+Post-processor commit error codes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rules are checked in the order of the table, and the first rule that
+fails is reported. Rules 2 and 4 to 7 are the decoder's rules of the same
+names (algorithm notes, Commit rules).
+
+====  ================  ============================================================
+code  name              rule that failed
+====  ================  ============================================================
+1     ``LIFT``          1 ≤ l ≤ 12 and 1 ≤ m ≤ 12 (there is no fold here)
+2     ``SHAPE``         1 ≤ ``BLOCK_ROWS`` ≤ 4 and 1 ≤ ``BLOCK_COLS`` ≤ 8
+3     ``SIZE``          at most ``MAX_COLS`` columns and ``MAX_ROWS`` rows
+4     ``SLOT``          every used row has 1 ≤ d ≤ 8 and every used slot names a
+                        block column below ``BLOCK_COLS`` and exponents below l and m
+5     ``DUPLICATE``     no two slots of a row name the same block column and monomial
+6     ``BLOCK_MONO``    at most three slots of a row name one block column
+7     ``COL_WEIGHT``    at most four slots over all rows name one block column
+8     ``SEARCH``        ``K`` ≤ ``MAX_SINGLES`` and ``LAMBDA`` ≤ ``MAX_LAMBDA``
+====  ================  ============================================================
+
+Post-processor streams
+~~~~~~~~~~~~~~~~~~~~~~
+
+The syndrome stream is the decoder's: a packet is ``ceil(rows / 64)`` beats,
+bit b of beat k is check 64k + b, bits past the last check are ignored, and
+the tag is ``tuser`` of the first beat.
+
+A soft record is ``ceil(columns / 4)`` beats. Bits [16i + 11 : 16i] of beat
+k are the soft value L of column 4k + i, signed, and bits
+[16i + 15 : 16i + 12] are ignored, so the decoder's oscillation counts may
+stay in the record. Fields past the last column are ignored. The tag is
+``tuser`` of the first beat.
+
+A packet or record whose ``tlast`` comes early is short. One with more beats
+than expected is accepted up to its ``tlast`` and is long. Neither is
+decoded, and each is reported in its job's result (see Pairing).
+
+The result stream has the decoder's layout: one status beat, then
+``ceil(columns / 64)`` correction beats with bit b of beat k the correction
+of column 64k + b, bits past the last column 0, ``tlast`` on the last beat
+and the tag in ``tuser`` of every beat.
+
+Status beat:
+
+=========  ===============  =======================================================
+bits       field            meaning
+=========  ===============  =======================================================
+[7:0]      ``TAG``          the job tag
+[8]        ``SOLVED``       the correction reproduces the syndrome
+[9]        ``OSD``          1 when the job ran the elimination, 0 when bypassed
+[12:10]    ``ERROR``        result error code (below), 0 for a decoded job
+[23:16]    ``RANK``         rank r of H found by the elimination
+[32:24]    ``RESIDUAL``     weight of H·e ⊕ s for the correction e
+[47:40]    ``INDEX``        index of the chosen candidate
+[63:48]    ``COST``         cost of the chosen candidate
+others     0
+=========  ===============  =======================================================
+
+A bypassed job reports ``SOLVED`` = 1, ``OSD`` = 0, the hard decision as
+its correction, and 0 in ``RANK``, ``RESIDUAL``, ``INDEX`` and ``COST``.
+A result with an error code reports 0 in every field but ``TAG`` and
+``ERROR``, and an all-zero correction. ``SOLVED`` is 1 exactly when
+``RESIDUAL`` is 0 on a job that ran the elimination.
+
+Result error codes:
+
+====  ==================  ======================================================
+code  name                meaning
+====  ==================  ======================================================
+0     ``OK``              decoded or bypassed
+1     ``SYND_SHORT``      the syndrome packet was short
+2     ``SYND_LONG``       the syndrome packet was long
+3     ``SOFT_SHORT``      the soft record was short (syndrome packet correct)
+4     ``SOFT_LONG``       the soft record was long (syndrome packet correct)
+5     ``UNPAIRED_SYND``   the syndrome packet was retired by pairing, its tag
+6     ``UNPAIRED_SOFT``   the soft record was retired by pairing, its tag
+====  ==================  ======================================================
+
+Pairing
+~~~~~~~
+
+A job is a syndrome packet and the soft record with the same tag. Syndrome
+packets wait in a FIFO of four. A soft record fills one of two order banks,
+so the next record can arrive while a job runs. Soft records are paired one
+at a time in arrival order. A complete record is paired once the job of the
+record before it has left the FIFO and the FIFO holds at least one complete
+packet. It is compared with the packets in the FIFO, oldest first:
+
+- When the oldest packet has the record's tag, the two form the job.
+- When a later packet has the record's tag, every packet before it is
+  retired with an ``UNPAIRED_SYND`` result (with the packet's tag), oldest
+  first, and the record forms the job with the matching packet.
+- When no packet has the record's tag, the record is retired with an
+  ``UNPAIRED_SOFT`` result (with the record's tag), and the packets stay.
+
+So one lost or extra packet on either input costs error results for the jobs
+in flight and never shifts later pairs. Tags of the jobs in flight must
+differ, which an 8-bit tag allows. A record that is complete while the FIFO
+is empty waits for the next packet. Behind a decoder every syndrome packet is
+complete long before its soft record, and then the outcome depends only on
+the order of the packets. A packet that arrives after its own record has been
+compared with other packets is not considered for that record.
+
+A job whose syndrome packet had a length error gets that error code, and
+otherwise a job whose soft record had a length error gets that one. Neither
+is decoded. Results leave in the order in which pairing decides them, so
+every syndrome packet yields exactly one result, in order, with its tag, and
+an ``UNPAIRED_SOFT`` result stands at the place of its record.
+
+Enable, idle and flow control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ENABLE`` gates only a packet that would open a new job: the first beat of
+a syndrome packet, and the first beat of a soft record unless the FIFO holds
+more syndrome packets than there are complete soft records waiting in the
+order banks. A record that can complete a held syndrome packet is therefore
+always accepted, and clearing ``ENABLE`` drains the block. A packet already
+started is accepted through its ``tlast``.
+
+The syndrome input takes the first beat of a packet only while the FIFO,
+counting a packet being received, holds fewer than four packets. The soft
+input takes the first beat of a record only while an order bank is free.
+A bank is free again once its job has entered the elimination chain, or has
+been retired or bypassed.
+
+Jobs run one at a time. A job enters the core once it is paired and the job
+before it has left the core. A job that needs elimination holds the core
+until its result has been mapped to natural column order and checked in the
+output unit's own register, so a result waiting on backpressure never reads
+state of the job behind it. The result buffer holds one result, so the next
+job runs while a result is held.
+
+Post-processor budgets
+~~~~~~~~~~~~~~~~~~~~~~
+
+For the acceptance configuration (the decoder's 12 × 6 codes with their
+identity columns: 72 rows, 216 columns, ``K`` = 128, λ = 16,
+``FORCE`` = 1) the specification's figures are:
+
+======================  ===================================================================
+figure                  bound
+======================  ===================================================================
+latency                 600 cycles from the last beat of the later of the two packets of a
+                        job to the last beat of its result, with the core free and the
+                        result stream ready
+sustained interval      a job every 600 cycles, every job with elimination, the inputs
+                        never stalled and the result stream always ready
+bypass                  a bypassed job's last result beat within 20 cycles of the later
+                        last beat, with the core free
+======================  ===================================================================
+
+At 144 rows and 288 columns a job takes longer; the figure is reported, not
+bounded.
+
+Post-processor conflicts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================================================  ===========================================
+requests that meet                                     outcome
+=====================================================  ===========================================
+read and write of one register in flight together      order free, as in the decoder
+CFG write (``MODE`` included) while enabled or busy    SLVERR, no change
+``ENABLE`` 0 to 1 while not idle                       SLVERR, no change
+``ENABLE`` cleared in the middle of a packet           the packet is accepted through ``tlast``
+``ENABLE`` cleared with a syndrome packet held         its soft record is accepted, the job runs
+syndrome packet while the FIFO holds four              ``tready`` low until a packet leaves
+soft record while both order banks are taken           ``tready`` low until a bank is free
+soft record with no packet of its tag in the FIFO      ``UNPAIRED_SOFT`` result, packets stay
+soft record matching a later packet                    earlier packets retired, ``UNPAIRED_SYND``
+two packets of one tag in the FIFO                     the older one is paired first
+result ready while the result buffer is full           the core waits, nothing is dropped
+=====================================================  ===========================================

@@ -550,3 +550,225 @@ and 6 result beats then give at most 574 cycles from the last syndrome beat
 to the last result beat. Every further flooding pass adds 2·W·d + 3 cycles an
 iteration. Layered iterations drain between layers and wait for the check,
 so they have no cycle budget.
+
+Post-processor
+--------------
+
+``ajk_osd_top`` holds seven units and a reset synchronizer. Widths and field
+positions are in ``rtl/include/ajk_osd_defs.vh``. Below, ``R`` is
+``MAX_ROWS`` and ``C`` is ``MAX_COLS``. Column and check indices are 9 and 8
+bits wide in every build.
+
+==================  =============================================================
+unit                contents
+==================  =============================================================
+``ajk_osd_host``    AXI4-Lite registers, commit with validation and the derived
+                    check lists, syndrome input and FIFO of four packets, soft
+                    input, result buffer and stream, counters
+``ajk_osd_seq``     pairing, bypass decision, job start, the job's syndrome
+                    register, commands to the output unit
+``ajk_osd_order``   two order banks, ranks counted while the beats arrive, issue
+                    in rank order one column a cycle
+``ajk_osd_colgen``  column generators: four-wide H·x̂ while the beats arrive, one
+                    column a cycle for the chain, H·e for the output unit
+``ajk_osd_elim``    the elimination chain of ``R`` stages
+``ajk_osd_sweep``   tag memory, candidate costs on two pipelined trees, choice
+``ajk_osd_out``     mapping to natural order, H·e ⊕ s, result packing
+==================  =============================================================
+
+Shared with the decoder: ``ajk_ram_sp`` (the tag memory) and
+``ajk_reset_sync``.
+
+Job flow
+~~~~~~~~
+
+While a soft record arrives, ``ajk_osd_order`` counts the rank of every
+column in the bank being filled and ``ajk_osd_colgen`` accumulates H·x̂ for
+that bank. When the oldest complete record is ready and the core is free,
+``ajk_osd_seq`` pairs it with the FIFO (retiring packets or the record
+through error commands), takes the paired syndrome out of the FIFO into its
+own register, and then either sends an error or bypass command to
+``ajk_osd_out`` or clears the chain and starts the issue. ``ajk_osd_order``
+issues the columns in rank order, one a cycle, followed by one syndrome beat.
+``ajk_osd_colgen`` turns each into its column of H (the syndrome beat carries
+s), and ``ajk_osd_elim`` reduces the stream. Non-pivot columns and the
+syndrome leave the chain after stage rows − 1. ``ajk_osd_sweep`` stores the
+first ``K`` non-pivot tags in its memory and the first λ in flops, and once
+the syndrome has left it evaluates the candidates and holds its choice.
+``ajk_osd_out`` maps the choice to natural column order, feeds the set
+columns to the H·e generator, forms the residual and the status, and raises
+``out_done``. Only then does the sequencer start the next job, because the
+stage columns and the syndrome register belong to the job until that point.
+The packed result then moves to the result buffer in ``ajk_osd_host``.
+
+Signals between the units
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Configuration from the host is registered at commit and static while the
+block is enabled or not idle. Column q of block column c at position (i, j)
+is c·l·m + i·m + j, and it meets check R·l·m + ((i − a) mod l)·m +
+((j − b) mod m) for every entry (R, a, b) of the check list of c.
+
+=====================  =========  ======================================================
+signal                 width      meaning
+=====================  =========  ======================================================
+``cfg_enable``         1          ``CTRL.ENABLE``
+``cfg_lift_l``,        4, 4       l and m
+``cfg_lift_m``
+``cfg_rows``           8          ``BLOCK_ROWS``·l·m
+``cfg_cols``           9          ``BLOCK_COLS``·l·m
+``cfg_synd_beats``     2          beats of a syndrome packet
+``cfg_soft_beats``     7          beats of a soft record
+``cfg_corr_beats``     3          correction beats of a result
+``cfg_force``          1          ``MODE.FORCE``
+``cfg_singles``        8          ``K``
+``cfg_lambda``         5          λ
+``cfg_cost``           8·8        ``COST[c]`` at [8c + 7 : 8c]
+``cfg_col_base``       8·9        c·l·m at [9c + 8 : 9c], and ``cfg_cols`` for c at and
+                                  past ``BLOCK_COLS``
+``cfg_row_step``       12·8       i·m at [8i + 7 : 8i], i = 0..11
+``cfg_clist_valid``    8·4        entry e of block column c is used, at [4c + e]
+``cfg_clist_base``     8·4·8      R·l·m of the entry's block row, at [8(4c + e) + 7 : …]
+``cfg_clist_xexp``     8·4·4      the entry's a, at [4(4c + e) + 3 : …]
+``cfg_clist_yexp``     8·4·4      the entry's b, at [4(4c + e) + 3 : …]
+=====================  =========  ======================================================
+
+Syndrome FIFO, host to sequencer. Only complete packets are shown. A pop
+takes effect at the clock edge, so the next cycle shows the next packet.
+
+=======================  =====  ======================================================
+signal                   width  meaning
+=======================  =====  ======================================================
+``host_fifo_count``      3      complete packets held, 0 to 4
+``host_fifo_tag``        4·8    tag of the e-th oldest packet at [8e + 7 : 8e]
+``host_fifo_error``      4·2    its length error (0 none, 1 short, 2 long)
+``host_fifo_syndrome``   R      syndrome of the oldest packet, bits past rows 0
+``seq_fifo_pop``         1      drop the oldest packet (only while the count is not 0)
+=======================  =====  ======================================================
+
+Soft beats, host to order and column generator. The host takes the first
+beat of a record only while ``order_bank_free`` is 1, and every later beat of
+it without a stall. Beats past the expected count are accepted and dropped.
+
+=======================  =====  ======================================================
+signal                   width  meaning
+=======================  =====  ======================================================
+``host_soft_beat``       1      a beat within the expected length
+``host_soft_first``      1      with ``host_soft_beat``, the first beat of a record
+``host_soft_data``       4·12   the four soft values of the beat, field i at
+                                [12i + 11 : 12i]
+``host_soft_col``        9      column of field 0, 4k on beat k
+``host_soft_done``       1      the record's ``tlast`` beat was accepted (with the last
+                                ``host_soft_beat``, or alone after a long record)
+``host_soft_tag``        8      the record's tag, with ``host_soft_done``
+``host_soft_error``      2      its length error, with ``host_soft_done``
+=======================  =====  ======================================================
+
+Order banks, to and from the sequencer. The oldest complete record stays
+shown until its release.
+
+=======================  =====  ======================================================
+signal                   width  meaning
+=======================  =====  ======================================================
+``order_bank_free``      1      the bank that the next record fills is empty
+``order_fill_bank``      1      the bank that the current or next record fills
+``order_rec_count``      2      complete records held, not yet released
+``order_rec_valid``      1      the oldest complete record has its ranks final
+``order_rec_bank``       1      its bank
+``order_rec_tag``        8      its tag
+``order_rec_error``      2      its length error
+``order_rec_hard``       C      its hard decisions, 0 past ``cfg_cols``
+``seq_rec_issue``        1      start issuing the oldest record in rank order
+``seq_rec_release``      1      the oldest record is finished with, its bank is free
+``order_issue_valid``    1      an issue beat
+``order_issue_col``      9      the column of the next rank
+``order_issue_synd``     1      with ``order_issue_valid``, the beat after the last
+                                column, which carries the syndrome
+=======================  =====  ======================================================
+
+The issue runs ``cfg_cols`` + 1 beats in consecutive cycles.
+
+Column generator.
+
+=======================  =====  ======================================================
+signal                   width  meaning
+=======================  =====  ======================================================
+``colgen_hx``            2·R    H·x̂ of bank b at [R·b + R − 1 : R·b], cleared by the
+                                first beat of a record into that bank
+``colgen_hx_busy``       1      a soft beat is still in the H·x̂ pipeline
+``colgen_col_valid``     1      a beat of the chain's input stream
+``colgen_col_synd``      1      the syndrome beat
+``colgen_col_vec``       R      the column of H, or ``seq_syndrome`` on the syndrome beat
+``colgen_col_index``     9      the natural column, 0 on the syndrome beat
+``colgen_col_cost``      8      its cost, 0 on the syndrome beat
+``out_he_clear``         1      start a new H·e
+``out_he_valid``         1      a set column of the result
+``out_he_col``           9      its natural index
+``colgen_he``            R      H·e over the columns given since the clear
+``colgen_he_busy``       1      a column is still in the H·e pipeline
+=======================  =====  ======================================================
+
+Elimination chain. Pivot k sits at stage k, because stages fill in order,
+so a tag bit k names pivot k. Stage contents stay until the next clear.
+
+=======================  =====  ======================================================
+signal                   width  meaning
+=======================  =====  ======================================================
+``seq_chain_clear``      1      empty every stage and restart the sweep, before the
+                                first issue beat of a job
+``elim_out_valid``       1      a non-pivot column or the syndrome leaves stage
+                                rows − 1
+``elim_out_synd``        1      it is the syndrome
+``elim_out_vec``         R      its reduced vector, zero for a column, z for the
+                                syndrome
+``elim_out_tag``         R      its tag, bit k for pivot k
+``elim_out_index``       9      its natural column
+``elim_out_cost``        8      its cost
+``elim_stage_valid``     R      stage k holds a pivot
+``elim_stage_col``       R·9    the natural column of pivot k
+``elim_stage_cost``      R·8    the cost of pivot k
+``elim_rank``            8      pivots held
+=======================  =====  ======================================================
+
+Sweep choice, held until the output unit takes it.
+
+=======================  =====  ======================================================
+signal                   width  meaning
+=======================  =====  ======================================================
+``sweep_valid``          1      the job's choice is ready
+``sweep_bits``           R      the pivots in the chosen candidate
+``sweep_n1_valid``,      1, 9   first non-pivot column of the candidate
+``sweep_n1_col``
+``sweep_n2_valid``,      1, 9   second non-pivot column of the candidate
+``sweep_n2_col``
+``sweep_index``          8      candidate index
+``sweep_cost``           16     candidate cost
+``out_sweep_take``       1      the output unit takes the choice
+=======================  =====  ======================================================
+
+Sequencer to output unit, and output unit to host. The sequencer holds
+``seq_syndrome`` from job entry until ``out_done``. The output unit takes
+``order_rec_hard`` in the cycle it takes a bypass command.
+
+=======================  =====  ======================================================
+signal                   width  meaning
+=======================  =====  ======================================================
+``seq_syndrome``         R      the syndrome of the job in the core
+``seq_out_valid``        1      a command
+``seq_out_kind``         2      decode, bypass or error
+``seq_out_tag``          8      the result's tag
+``seq_out_error``        3      the result error code of an error command
+``out_cmd_ready``        1      the output unit takes a command
+``out_done``             1      the result is in the output unit's own register,
+                                mapped and checked
+``out_res_valid``        1      a packed result for the result buffer
+``out_res_status``       64     its status beat
+``out_res_corr``         C      its correction in natural order
+``host_res_ready``       1      the result buffer is free
+``seq_busy``             1      the core holds a job, from entry to ``out_done``
+``seq_rec_waiting``      2      complete records whose job has not left the FIFO
+=======================  =====  ======================================================
+
+The host takes ``ENABLE``'s gate of a soft record from ``host_fifo_count``
+and ``seq_rec_waiting``, and idle from its own inputs, ``order_rec_count``
+and ``seq_busy``.
