@@ -60,6 +60,7 @@ include dv/accuracy.mk
 include dv/unit/clu/clu.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
+include dv/osd/osd.mk
 include dv/formal/formal.mk
 include tools/synth.mk
 include tools/pnr.mk
