@@ -24,6 +24,7 @@ parameter                     default  meaning
 ``CLU_ENGINES``               3        cluster engines, 1 to 4. Sets how many types of one
                                        row pair share a flooding pass. Decode results never
                                        depend on it, but the ``STORAGE`` rule does.
+                                       Another value stops the build at elaboration.
 ============================  =======  ==================================================
 
 With ``LANES`` = 121 every lift up to 12 × 12 folds into one or two words

@@ -63,6 +63,18 @@ module ajk_top #(
     localparam integer MSG_W     = LANES * AJK_LLR_W;
     localparam integer CPASSES   = AJK_MAX_CPASSES;
 
+    // PARAMETER CHECK
+    // A build with an engine count outside 1 to 4 would derive a wrong pass table, so it stops
+    // at elaboration on a module that does not exist, whose name is the message.
+    localparam ENGINES_REFUSED =
+        (CLUSTER_ENABLE != 0) && (CLU_ENGINES < 1 || CLU_ENGINES > AJK_MAX_ENGINES);
+
+    generate
+        if (ENGINES_REFUSED != 0) begin : g_engines_refused
+            ajk_top_clu_engines_must_be_1_to_4 u_refused ();
+        end
+    endgenerate
+
     // RESET
     wire core_rst_n;
 
