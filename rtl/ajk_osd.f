@@ -2,6 +2,11 @@
 rtl/ajk_reset_sync.v
 rtl/ajk_ram_sp.v
 rtl/ajk_osd_host.v
+rtl/ajk_osd_host_regs.v
+rtl/ajk_osd_host_commit.v
+rtl/ajk_osd_host_synd.v
+rtl/ajk_osd_host_soft.v
+rtl/ajk_osd_host_result.v
 rtl/ajk_osd_seq.v
 rtl/ajk_osd_order.v
 rtl/ajk_osd_colgen.v
