@@ -527,9 +527,10 @@ Pairing
 A job is a syndrome packet and the soft record with the same tag. Syndrome
 packets wait in a FIFO of four. A soft record fills one of two order banks,
 so the next record can arrive while a job runs. Soft records are paired one
-at a time in arrival order. A complete record is paired once the job of the
-record before it has left the FIFO and the FIFO holds at least one complete
-packet. It is compared with the packets in the FIFO, oldest first:
+at a time in arrival order. A complete record is paired once the record
+before it is finished with, the core holds no job and the FIFO holds at least
+one complete packet. It is compared with the packets in the FIFO, oldest
+first:
 
 - When the oldest packet has the record's tag, the two form the job.
 - When a later packet has the record's tag, every packet before it is

@@ -686,7 +686,9 @@ signal                   width  meaning
                                 column, which carries the syndrome
 =======================  =====  ======================================================
 
-The issue runs ``cfg_cols`` + 1 beats in consecutive cycles.
+The issue runs ``cfg_cols`` + 1 beats in consecutive cycles. The sequencer
+releases the record of a decode job in the cycle of its syndrome beat, which
+it sees on ``order_issue_valid`` and ``order_issue_synd``.
 
 Column generator.
 
