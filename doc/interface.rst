@@ -377,8 +377,8 @@ Post-processor reset
 
 Reset behaves as the decoder's. ``rst_n`` asserts asynchronously and is
 released through a two-stage synchronizer. While the logic is in reset every
-ready and valid output is 0. Reset clears every writable register and every
-counter to zero, empties the syndrome FIFO and both order banks, drops the
+ready and valid output is 0. Reset clears every writable register,
+``STATUS.ERROR`` and every counter to zero, empties the syndrome FIFO and both order banks, drops the
 job in the core and the result buffer, and leaves ``CTRL.ENABLE`` at 0.
 A packet partly received on either input is lost, and its sender must
 restart it from its first beat. A result partly sent is cut off without its
@@ -440,7 +440,9 @@ The register access rules of the decoder hold, with these differences.
 ``ENABLE``. A write that changes ``ENABLE`` from 0 to 1 while idle starts a
 commit that takes at most 256 cycles, with the write response held until it
 ends. ``MODE`` is a configuration register like the others, so ``FORCE``
-changes only while the block is disabled and idle.
+changes only while the block is disabled and idle. A write to any RO
+register (``ID``, ``STATUS``, ``CAPACITY`` and the four counters) gets
+SLVERR and changes nothing.
 
 Post-processor commit error codes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
