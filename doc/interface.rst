@@ -378,8 +378,9 @@ Post-processor reset
 Reset behaves as the decoder's. ``rst_n`` asserts asynchronously and is
 released through a two-stage synchronizer. While the logic is in reset every
 ready and valid output is 0. Reset clears every writable register,
-``STATUS.ERROR`` and every counter to zero, empties the syndrome FIFO and both order banks, drops the
-job in the core and the result buffer, and leaves ``CTRL.ENABLE`` at 0.
+``STATUS.ERROR`` and every counter to zero, empties the syndrome FIFO and
+both order banks, drops the job in the core and the result buffer, and
+leaves ``CTRL.ENABLE`` at 0.
 A packet partly received on either input is lost, and its sender must
 restart it from its first beat. A result partly sent is cut off without its
 ``tlast``, and the receiver must discard it. A register access that has not
