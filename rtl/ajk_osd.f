@@ -9,7 +9,9 @@ rtl/ajk_osd_host_soft.v
 rtl/ajk_osd_host_result.v
 rtl/ajk_osd_seq.v
 rtl/ajk_osd_order.v
+rtl/ajk_osd_colgen_vec.v
 rtl/ajk_osd_colgen.v
+rtl/ajk_osd_elim_stage.v
 rtl/ajk_osd_elim.v
 rtl/ajk_osd_sweep.v
 rtl/ajk_osd_out.v

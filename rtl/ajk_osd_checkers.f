@@ -1,1 +1,3 @@
 +incdir+rtl/include
+rtl/checkers/ajk_osd_colgen_checker.sv
+rtl/checkers/ajk_osd_elim_checker.sv
