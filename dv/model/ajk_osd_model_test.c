@@ -1,3 +1,4 @@
+#include <dirent.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -601,6 +602,23 @@ static void ref_decode(const ajk_osd_regs_t *r, const uint8_t *s, const int *sof
   res->solved = res->residual == 0;
 }
 
+/* Outcomes seen by compare_decode, which the random runs must all reach. */
+static struct {
+  int bypassed, index0, single, pair, unsolved, deficient, skipped;
+} seen;
+
+/* Status beat packed from the interface's field table. */
+static uint64_t ref_status(const ref_result_t *r, int tag) {
+  uint64_t beat = (uint64_t)tag;
+  if (r->solved) beat |= 1ull << 8;
+  if (!r->bypassed) beat |= 1ull << 9;
+  beat |= (uint64_t)r->rank << 16;
+  beat |= (uint64_t)r->residual << 24;
+  beat |= (uint64_t)r->index << 40;
+  beat |= (uint64_t)r->cost << 48;
+  return beat;
+}
+
 static int compare_decode(const char *label, const ajk_osd_model_t *m, const uint8_t *s, const int *soft) {
   ajk_osd_result_t res;
   ref_result_t ref;
@@ -621,9 +639,25 @@ static int compare_decode(const char *label, const ajk_osd_model_t *m, const uin
            ref.rank, ref.residual, ref.index, ref.cost);
   snprintf(name, sizeof(name), "%s SOLVED is RESIDUAL 0", label);
   EXPECT_EQ(name, res.solved, res.residual == 0);
+  snprintf(name, sizeof(name), "%s status beat", label);
+  EXPECT_EQ(name, ajk_osd_status_beat(&res, 0xA5), ref_status(&ref, 0xA5));
+
+  int singles = m->cfg.singles, lambda = m->cfg.lambda;
+  seen.bypassed += res.bypassed;
+  if (!res.bypassed) {
+    int n = res.elim.nonpivots;
+    seen.index0 += res.index == 0;
+    seen.single += res.index >= 1 && res.index <= singles;
+    seen.pair += res.index > singles;
+    seen.unsolved += !res.solved;
+    seen.deficient += res.rank < m->cfg.rows;
+    seen.skipped += singles > n || lambda > n;
+  }
   return same;
 }
 
+/* A syndrome of a random error (or a random syndrome), with soft values that mostly agree with
+   the error. A spread of 0 gives soft values whose hard decision is exactly the error. */
 static void random_job(const ajk_osd_model_t *m, uint8_t *s, int *soft, int in_image, int spread) {
   matrix_t *mx = malloc(sizeof(matrix_t));
   ajk_osd_cset_t e;
@@ -632,6 +666,10 @@ static void random_job(const ajk_osd_model_t *m, uint8_t *s, int *soft, int in_i
   for (int q = 0; q < mx->cols; q++) {
     int flip = rng_below(20) == 0;
     if (flip) ajk_osd_cset_flip(&e, q);
+    if (spread == 0) {
+      soft[q] = flip ? -rng_range(1, 2048) : rng_range(0, 2047);
+      continue;
+    }
     soft[q] = rng_below(spread) - spread / 2;
     if (rng_below(4) == 0) soft[q] = flip ? -rng_range(1, 2047) : rng_range(0, 2047);
   }
@@ -694,8 +732,8 @@ static void test_random_codes(void) {
     snprintf(label, sizeof(label), "random code %d commits", trial);
     EXPECT_EQ(label, code, 0);
     if (code != 0) continue;
-    for (int job = 0; job < 4; job++) {
-      random_job(&m, s, soft, job != 1, job == 3 ? 3 : 800);
+    for (int job = 0; job < 5; job++) {
+      random_job(&m, s, soft, job != 1, job == 3 ? 3 : job == 4 ? 0 : 800);
       snprintf(label, sizeof(label), "random code %d job %d", trial, job);
       compare_decode(label, &m, s, soft);
     }
@@ -1019,6 +1057,125 @@ static void test_cases(const char *dir) {
         EXPECT_TRUE(label, res.solved && (res.bypassed || res.rank == 72));
       }
     }
+  }
+}
+
+/* Every case file: the commit code of this block, then random jobs on those that commit.
+   The decoder's codes 2 to 7 are rules of this block too, its LIFT fails here only outside
+   1 to 12, and its later codes have no rule here. */
+static void test_all_cases(const char *dir) {
+  static ajk_osd_model_t m;
+  uint8_t s[AJK_OSD_M_ROWS];
+  int soft[AJK_OSD_M_COLS];
+  char label[160], path[512], line[8192];
+  int files = 0;
+
+  DIR *folder = opendir(dir);
+  if (folder == NULL) {
+    printf("FAIL cannot open the case folder %s\n", dir);
+    failed++;
+    return;
+  }
+  rng_seed("osd-model-every-case");
+  struct dirent *entry;
+  while ((entry = readdir(folder)) != NULL) {
+    size_t length = strlen(entry->d_name);
+    if (length < 5 || strcmp(entry->d_name + length - 5, ".case") != 0) continue;
+    files++;
+    snprintf(path, sizeof(path), "%s/%s", dir, entry->d_name);
+    FILE *f = fopen(path, "r");
+    if (f == NULL) {
+      printf("FAIL cannot open case %s\n", path);
+      failed++;
+      continue;
+    }
+    int decoder_code = 0;
+    uint32_t geometry = 0;
+    while (fgets(line, sizeof(line), f) != NULL) {
+      unsigned addr, data;
+      if (sscanf(line, "write %x %x", &addr, &data) == 2 && addr == 0x00C) geometry = data;
+      sscanf(line, "expect_error %d", &decoder_code);
+    }
+    fclose(f);
+
+    int l = (int)(geometry & 0xF), mm = (int)((geometry >> 4) & 0xF), expected = 0;
+    if (decoder_code == 1) expected = (l < 1 || l > 12 || mm < 1 || mm > 12) ? 1 : 0;
+    if (decoder_code >= 2 && decoder_code <= 7) expected = decoder_code;
+
+    ajk_osd_model_init(&m, 144, 288, 128, 16);
+    if (load_case(&m, dir, entry->d_name) != 0) continue;
+    for (int c = 0; c < 8; c++) wr(&m, 0x320 + 4u * c, (uint32_t)rng_range(1, 40));
+    wr(&m, 0x304, 128 | 16 << 8);
+    snprintf(label, sizeof(label), "%s commit code", entry->d_name);
+    EXPECT_EQ(label, commit(&m), expected);
+    if (!m.enabled) continue;
+    for (int job = 0; job < 6; job++) {
+      random_job(&m, s, soft, job % 3 != 2, job == 5 ? 2 : 700);
+      m.regs.mode = (uint32_t)(job % 2);
+      ajk_osd_build_cfg(&m.regs, &m.cfg);
+      snprintf(label, sizeof(label), "%s job %d", entry->d_name, job);
+      compare_decode(label, &m, s, soft);
+    }
+  }
+  closedir(folder);
+  EXPECT_TRUE("case files found", files >= 20);
+}
+
+/* Syndrome bits past the last check are ignored, and equal costs leave index 0. */
+static void test_syndrome_and_cost_edges(void) {
+  static ajk_osd_model_t m;
+  ajk_osd_result_t res, clean;
+  ajk_osd_rvec_t s;
+  int soft[AJK_OSD_M_COLS];
+  uint8_t bits[AJK_OSD_M_ROWS];
+
+  rng_seed("osd-model-edges");
+  ajk_osd_model_init(&m, 144, 288, 128, 16);
+  set_geometry(&m, 5, 3, 2, 3);  /* 30 rows, 45 columns */
+  wr(&m, 0x020, 3);
+  set_slot(&m, 0, 0, 0, 0, 0);
+  set_slot(&m, 0, 1, 1, 1, 2);
+  set_slot(&m, 0, 2, 2, 3, 1);
+  wr(&m, 0x024, 2);
+  set_slot(&m, 1, 0, 0, 2, 2);
+  set_slot(&m, 1, 1, 2, 4, 0);
+  wr(&m, 0x300, 1);
+  wr(&m, 0x304, 10 | 6 << 8);
+  EXPECT_EQ("edge code commit", commit(&m), 0);
+
+  for (int trial = 0; trial < 20; trial++) {
+    random_job(&m, bits, soft, trial % 2, 300);
+    to_rvec(30, bits, &s);
+    ajk_osd_decode(&m.cfg, &s, soft, &clean);
+    for (int c = 30; c < AJK_OSD_M_ROWS; c++)
+      if (rng_below(2)) ajk_osd_rvec_flip(&s, c);
+    ajk_osd_rvec_flip(&s, 30);
+    ajk_osd_decode(&m.cfg, &s, soft, &res);
+    EXPECT_TRUE("bits past the last check ignored", res.index == clean.index && res.cost == clean.cost &&
+                                                        res.residual == clean.residual &&
+                                                        ajk_osd_cset_equal(&res.correction, &clean.correction));
+    for (int q = 45; q < AJK_OSD_M_COLS; q++) soft[q] = -1;
+    ajk_osd_decode(&m.cfg, &s, soft, &res);
+    EXPECT_TRUE("soft values past the last column ignored",
+                res.index == clean.index && ajk_osd_cset_equal(&res.correction, &clean.correction));
+    EXPECT_TRUE("correction within the columns", ajk_osd_corr_beat(&res.correction, 45, 0) >> 45 == 0);
+  }
+
+  /* every cost 0: every candidate ties, so e0 at index 0 */
+  for (int trial = 0; trial < 10; trial++) {
+    random_job(&m, bits, soft, trial % 2, 300);
+    to_rvec(30, bits, &s);
+    ajk_osd_decode(&m.cfg, &s, soft, &res);
+    EXPECT_TRUE("zero costs choose e0", res.index == 0 && res.cost == 0 &&
+                                            ajk_osd_cset_equal(&res.correction, &res.elim.e0));
+  }
+
+  /* equal non-zero costs: the first single of least weight wins */
+  for (int c = 0; c < 3; c++) m.regs.cost[c] = 7;
+  ajk_osd_build_cfg(&m.regs, &m.cfg);
+  for (int trial = 0; trial < 20; trial++) {
+    random_job(&m, bits, soft, trial % 2, 2);
+    compare_decode("equal costs", &m, bits, soft);
   }
 }
 
@@ -1351,10 +1508,23 @@ int main(int argc, char **argv) {
   test_random_elimination();
   test_random_codes();
   test_cases(cases);
+  test_all_cases(cases);
+  test_syndrome_and_cost_edges();
   test_commit_codes();
   test_register_access();
   test_reduced_capacity();
   test_dpi(cases);
+
+  /* every outcome class was reached by the decodes above */
+  printf("decodes: %d bypassed, %d e0, %d singles, %d pairs, %d unsolved, %d rank deficient, %d with skips\n",
+         seen.bypassed, seen.index0, seen.single, seen.pair, seen.unsolved, seen.deficient, seen.skipped);
+  EXPECT_TRUE("bypassed decodes seen", seen.bypassed > 0);
+  EXPECT_TRUE("e0 chosen", seen.index0 > 0);
+  EXPECT_TRUE("a single chosen", seen.single > 0);
+  EXPECT_TRUE("a pair chosen", seen.pair > 0);
+  EXPECT_TRUE("unsolved decodes seen", seen.unsolved > 0);
+  EXPECT_TRUE("rank-deficient codes seen", seen.deficient > 0);
+  EXPECT_TRUE("skipped candidates seen", seen.skipped > 0);
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
