@@ -479,6 +479,20 @@ static void test_order(void) {
     EXPECT_EQ(name, memcmp(order, expected, (size_t)cols * sizeof(int)), 0);
   }
 
+  /* the order as ranks: a column's position counts the columns before it */
+  for (int trial = 0; trial < 50; trial++) {
+    int cols = rng_range(1, 288), rank_ok = 1;
+    for (int q = 0; q < cols; q++) soft[q] = rng_below(trial % 2 ? 5 : 4096) - 2048;
+    ajk_osd_order(cols, soft, order);
+    for (int q = 0; q < cols; q++) {
+      int rank = 0;
+      for (int p = 0; p < cols; p++) rank += soft[p] < soft[q] || (soft[p] == soft[q] && p < q);
+      rank_ok &= order[rank] == q;
+    }
+    snprintf(name, sizeof(name), "order by rank count %d", trial);
+    EXPECT_TRUE(name, rank_ok);
+  }
+
   int same[4] = {7, 7, 7, 7};
   ajk_osd_order(4, same, order);
   EXPECT_TRUE("order of equal values is natural", order[0] == 0 && order[1] == 1 && order[2] == 2 && order[3] == 3);
@@ -949,6 +963,19 @@ static void test_pair_choice(void) {
                                                ajk_osd_cset_get(&res.correction, 2) && ajk_osd_cset_get(&res.correction, 3));
   EXPECT_EQ("pair code status beat", ajk_osd_status_beat(&res, 0xFF),
             0xFFull | 1ull << 8 | 1ull << 9 | 2ull << 16 | 6ull << 40 | 2ull << 48);
+
+  /* ties between classes: costs of columns 0 to 3, then the expected index and cost */
+  struct {
+    int cost[4], index, total;
+  } ties[] = {{{5, 5, 5, 5}, 0, 10}, {{6, 6, 5, 5}, 6, 10}, {{6, 4, 4, 6}, 1, 8}, {{6, 6, 4, 6}, 1, 10},
+              {{6, 6, 6, 4}, 2, 10}, {{0, 0, 0, 0}, 0, 0}, {{255, 255, 255, 255}, 0, 510}};
+  for (size_t t = 0; t < sizeof(ties) / sizeof(ties[0]); t++) {
+    for (int c = 0; c < 4; c++) m.regs.cost[c] = (uint32_t)ties[t].cost[c];
+    ajk_osd_build_cfg(&m.regs, &m.cfg);
+    ajk_osd_decode(&m.cfg, &s, soft, &res);
+    snprintf(name, sizeof(name), "cost tie case %zu", t);
+    EXPECT_TRUE(name, res.index == ties[t].index && res.cost == ties[t].total);
+  }
 }
 
 /* Soft values at the limits and bypass. */
