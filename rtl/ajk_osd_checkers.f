@@ -3,3 +3,4 @@ rtl/checkers/ajk_osd_colgen_checker.sv
 rtl/checkers/ajk_osd_elim_checker.sv
 rtl/checkers/ajk_osd_seq_checker.sv
 rtl/checkers/ajk_osd_order_checker.sv
+rtl/checkers/ajk_osd_host_checker.sv
