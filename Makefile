@@ -58,6 +58,7 @@ include dv/model/model.mk
 include dv/dv.mk
 include dv/accuracy.mk
 include dv/unit/clu/clu.mk
+include dv/unit/osd_elim/osd_elim.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
 include dv/osd/osd.mk

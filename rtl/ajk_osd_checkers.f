@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/checkers/ajk_osd_top_checker.sv
 rtl/checkers/ajk_osd_colgen_checker.sv
 rtl/checkers/ajk_osd_elim_checker.sv
 rtl/checkers/ajk_osd_seq_checker.sv
