@@ -697,18 +697,24 @@ signal                   width  meaning
 =======================  =====  ======================================================
 ``colgen_hx``            2·R    H·x̂ of bank b at [R·b + R − 1 : R·b], cleared by the
                                 first beat of a record into that bank
-``colgen_hx_busy``       1      a soft beat is still in the H·x̂ pipeline
+``colgen_hx_busy``       1      a soft beat is given or still in the H·x̂ pipeline
 ``colgen_col_valid``     1      a beat of the chain's input stream
 ``colgen_col_synd``      1      the syndrome beat
 ``colgen_col_vec``       R      the column of H, or ``seq_syndrome`` on the syndrome beat
 ``colgen_col_index``     9      the natural column, 0 on the syndrome beat
 ``colgen_col_cost``      8      its cost, 0 on the syndrome beat
-``out_he_clear``         1      start a new H·e
+``out_he_clear``         1      start a new H·e, which counts a column given in the
+                                same cycle
 ``out_he_valid``         1      a set column of the result
 ``out_he_col``           9      its natural index
 ``colgen_he``            R      H·e over the columns given since the clear
-``colgen_he_busy``       1      a column is still in the H·e pipeline
+``colgen_he_busy``       1      a clear or a column is given or still in the H·e
+                                pipeline
 =======================  =====  ======================================================
+
+The chain stream follows the issue by seven cycles. ``colgen_hx`` and
+``colgen_he`` are final in the first cycle in which their busy signal is 0,
+and they stay unchanged while it is 0.
 
 Elimination chain. Pivot k sits at stage k, because stages fill in order,
 so a tag bit k names pivot k. Stage contents stay until the next clear.
@@ -731,6 +737,11 @@ signal                   width  meaning
 ``elim_stage_cost``      R·8    the cost of pivot k
 ``elim_rank``            8      pivots held
 =======================  =====  ======================================================
+
+A beat that is not captured leaves rows + 2 cycles after it enters stage 0,
+because the pick of stage rows − 1 among the stages takes two registered
+levels. A captured pivot shows on ``elim_stage_*`` and ``elim_rank`` in the
+cycle after its capture.
 
 Sweep choice, held until the output unit takes it.
 
