@@ -13,6 +13,7 @@ rtl/ajk_osd_colgen_vec.v
 rtl/ajk_osd_colgen.v
 rtl/ajk_osd_elim_stage.v
 rtl/ajk_osd_elim.v
+rtl/ajk_osd_sweep_tree.v
 rtl/ajk_osd_sweep.v
 rtl/ajk_osd_out.v
 rtl/ajk_osd_top.v
