@@ -5,3 +5,5 @@ rtl/checkers/ajk_osd_elim_checker.sv
 rtl/checkers/ajk_osd_seq_checker.sv
 rtl/checkers/ajk_osd_order_checker.sv
 rtl/checkers/ajk_osd_host_checker.sv
+rtl/checkers/ajk_osd_sweep_checker.sv
+rtl/checkers/ajk_osd_out_checker.sv
