@@ -37,6 +37,10 @@ module ajk_osd_colgen_vec #(
     localparam integer LIFT_W = AJK_OSD_LIFT_W;
     localparam integer BCOL_W = AJK_OSD_BCOL_W;
 
+    // Steps are padded to sixteen so that a four-bit row index never reads
+    // past the end of the table.
+    wire [16*ROWS_W-1:0] vec_row_step = {{((16 - LIFT) * ROWS_W) {1'b0}}, cfg_row_step};
+
     // PIPELINE VALID
     reg [6:1] vec_valid_q;  // bit n is stage n
 
@@ -130,7 +134,7 @@ module ajk_osd_colgen_vec #(
     end
 
     // S4 LIFT COLUMN AND SHIFTED ROWS
-    wire [ROWS_W-1:0] vec_col_in_row = vec_offset_s3 - cfg_row_step[ROWS_W*vec_row_s3+:ROWS_W];
+    wire [ROWS_W-1:0] vec_col_in_row = vec_offset_s3 - vec_row_step[ROWS_W*vec_row_s3+:ROWS_W];
     wire unused_col_in_row = |vec_col_in_row[ROWS_W-1:LIFT_W];
 
     reg [ENTRIES*LIFT_W-1:0] vec_shift_row_next;
@@ -180,7 +184,7 @@ module ajk_osd_colgen_vec #(
             vec_shift_col_next[LIFT_W*entry_b+:LIFT_W] = col_diff[LIFT_W-1:0];
             vec_row_base_next[ROWS_W*entry_b+:ROWS_W] =
                 vec_base_s4[ROWS_W*entry_b+:ROWS_W] +
-                cfg_row_step[ROWS_W*vec_shift_row_s4[LIFT_W*entry_b+:LIFT_W]+:ROWS_W];
+                vec_row_step[ROWS_W*vec_shift_row_s4[LIFT_W*entry_b+:LIFT_W]+:ROWS_W];
         end
     end
 
