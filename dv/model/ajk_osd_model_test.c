@@ -175,7 +175,7 @@ static void to_rvec(int rows, const uint8_t *bits, ajk_osd_rvec_t *v) {
 
 /* Row-wise H·e, written apart from the model's column sums. */
 static void times_rows(const matrix_t *mx, const ajk_osd_cset_t *e, uint8_t *out) {
-  for (int c = 0; c < mx->rows; c++) {
+  for (int c = 0; c < mx->rows && c < AJK_OSD_M_ROWS; c++) {
     int parity = 0;
     for (int q = 0; q < mx->cols; q++) parity ^= mx->h[c][q] & ajk_osd_cset_get(e, q);
     out[c] = (uint8_t)parity;
@@ -637,7 +637,7 @@ static int compare_decode(const char *label, const ajk_osd_model_t *m, const uin
   ajk_osd_result_t res;
   ref_result_t ref;
   ajk_osd_rvec_t sv;
-  char name[160];
+  char name[400];
 
   to_rvec(m->cfg.rows, s, &sv);
   ajk_osd_decode(&m->cfg, &sv, soft, &res);
@@ -877,8 +877,7 @@ static void test_skipped_candidates(void) {
   EXPECT_EQ("skip rank", res.elim.rank, 3);
   EXPECT_EQ("skip non-pivots", res.elim.nonpivots, 2);
   EXPECT_TRUE("skip n1 n2", res.elim.nonpivot_col[0] == 3 && res.elim.nonpivot_col[1] == 4);
-  /* e0 for s = check 2: column 2 alone leaves check 1, so e0 = {0, 1, 2} reduced: pivot 2's
-     tag is {0, 1, 2}; A_1 = A_2 = {0, 1, 2} since columns 3 and 4 equal column 2 reduced */
+  /* pivot 2 has vector {check 2} and tag {0, 1, 2}, so e0 = A_1 = A_2 = {0, 1, 2} */
   EXPECT_TRUE("skip e0", ajk_osd_cset_weight(&res.elim.e0) == 3 && ajk_osd_cset_get(&res.elim.e0, 0) &&
                              ajk_osd_cset_get(&res.elim.e0, 1) && ajk_osd_cset_get(&res.elim.e0, 2));
   EXPECT_EQ("skip candidate count", ajk_osd_candidate_count(5, 4), 12);
@@ -1094,7 +1093,7 @@ static void test_all_cases(const char *dir) {
   static ajk_osd_model_t m;
   uint8_t s[AJK_OSD_M_ROWS];
   int soft[AJK_OSD_M_COLS];
-  char label[160], path[512], line[8192];
+  char label[320], path[512], line[8192];
   int files = 0;
 
   DIR *folder = opendir(dir);
