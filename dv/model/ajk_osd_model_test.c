@@ -1295,6 +1295,81 @@ static void test_commit_codes(void) {
   EXPECT_EQ("success clears ERROR", status, 3u);
 }
 
+/* Every rule evaluated over the whole image, then the first failing one in table order. */
+static int ref_commit_code(const ajk_osd_regs_t *r, int max_rows, int max_cols, int max_singles, int max_lambda) {
+  int l = (int)(r->geometry & 0xF), mm = (int)((r->geometry >> 4) & 0xF);
+  int block_rows = (int)((r->geometry >> 8) & 7), block_cols = (int)((r->geometry >> 12) & 0xF);
+  int fails[9] = {0};
+  int column_slots[16] = {0};
+
+  fails[1] = !(l >= 1 && l <= 12 && mm >= 1 && mm <= 12);
+  fails[2] = !(block_rows >= 1 && block_rows <= 4 && block_cols >= 1 && block_cols <= 8);
+  fails[3] = block_cols * l * mm > max_cols || block_rows * l * mm > max_rows;
+  for (int row = 0; row < 4; row++) {
+    if (row >= block_rows) continue;
+    int d = (int)(r->row[row] & 0xF), row_slots[16] = {0};
+    if (d == 0 || d > 8) fails[4] = 1;
+    for (int k = 0; k < d && k < 8; k++) {
+      int bcol = (int)(r->slot[row][k] & 7), x = (int)((r->slot[row][k] >> 4) & 0xF);
+      int y = (int)((r->slot[row][k] >> 8) & 0xF);
+      if (bcol >= block_cols || x >= l || y >= mm) fails[4] = 1;
+      for (int k2 = 0; k2 < k; k2++)
+        if (r->slot[row][k2] == r->slot[row][k]) fails[5] = 1;
+      row_slots[bcol]++;
+      column_slots[bcol]++;
+    }
+    for (int c = 0; c < 16; c++) fails[6] |= row_slots[c] > 3;
+  }
+  for (int c = 0; c < 16; c++) fails[7] |= column_slots[c] > 4;
+  fails[8] = (int)(r->search & 0xFF) > max_singles || (int)((r->search >> 8) & 0x1F) > max_lambda;
+  for (int code = 1; code <= 8; code++)
+    if (fails[code]) return code;
+  return 0;
+}
+
+static void test_random_commits(void) {
+  static ajk_osd_model_t m;
+  static const int params[2][4] = {{144, 288, 128, 16}, {16, 32, 8, 4}};
+  int codes[9] = {0};
+  char name[64];
+
+  rng_seed("osd-model-random-commits");
+  for (int trial = 0; trial < 4000; trial++) {
+    const int *p = params[trial % 2];
+    ajk_osd_model_init(&m, p[0], p[1], p[2], p[3]);
+    int small = trial % 2;
+    int l = rng_below(8) == 0 ? rng_below(16) : rng_range(1, small ? 4 : 12);
+    int mm = rng_below(8) == 0 ? rng_below(16) : rng_range(1, small ? 4 : 12);
+    int block_rows = rng_below(8) == 0 ? rng_below(8) : rng_range(1, small ? 2 : 4);
+    int block_cols = rng_below(8) == 0 ? rng_below(16) : rng_range(1, small ? 4 : 8);
+    set_geometry(&m, l, mm, block_rows, block_cols);
+    for (int row = 0; row < 4; row++) {
+      wr(&m, 0x020 + 4u * row, (uint32_t)(rng_below(10) == 0 ? rng_below(16) : rng_range(1, 4)));
+      for (int k = 0; k < 8; k++) {
+        int bcol = rng_below(block_cols > 0 ? block_cols + (rng_below(10) == 0) : 8);
+        int x = rng_below(10) == 0 ? rng_below(16) : rng_below(l > 0 ? l : 1);
+        int y = rng_below(10) == 0 ? rng_below(16) : rng_below(mm > 0 ? mm : 1);
+        if (rng_below(6) == 0 && k > 0) {
+          m.regs.slot[row][k] = m.regs.slot[row][rng_below(k)];
+          continue;
+        }
+        set_slot(&m, row, k, bcol & 7, x, y);
+      }
+    }
+    int singles = rng_below(6) == 0 ? rng_below(256) : rng_range(0, p[2]);
+    int lambda = rng_below(6) == 0 ? rng_below(32) : rng_range(0, p[3]);
+    wr(&m, 0x304, (uint32_t)(singles | lambda << 8));
+    int want = ref_commit_code(&m.regs, p[0], p[1], p[2], p[3]);
+    codes[want]++;
+    snprintf(name, sizeof(name), "random commit %d", trial);
+    EXPECT_EQ(name, commit(&m), want);
+  }
+  for (int code = 0; code <= 8; code++) {
+    snprintf(name, sizeof(name), "random commits reach code %d", code);
+    EXPECT_TRUE(name, codes[code] > 0);
+  }
+}
+
 static void test_register_access(void) {
   static ajk_osd_model_t m;
   uint32_t data;
@@ -1537,6 +1612,7 @@ int main(int argc, char **argv) {
   test_all_cases(cases);
   test_syndrome_and_cost_edges();
   test_commit_codes();
+  test_random_commits();
   test_register_access();
   test_reduced_capacity();
   test_dpi(cases);
