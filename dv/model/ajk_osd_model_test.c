@@ -504,7 +504,9 @@ static void test_order(void) {
 
 /* REGISTER HELPERS */
 
-static int wr(ajk_osd_model_t *m, uint32_t addr, uint32_t data) { return ajk_osd_model_reg_write(m, addr, data, 0xF, 1); }
+static int wr(ajk_osd_model_t *m, uint32_t addr, uint32_t data) {
+  return ajk_osd_model_reg_write(m, addr, data, 0xF, 1);
+}
 
 static void set_geometry(ajk_osd_model_t *m, int l, int mm, int rows, int cols) {
   wr(m, 0x00C, (uint32_t)(l | mm << 4 | rows << 8 | cols << 12));
@@ -823,7 +825,8 @@ static void test_outside_image(void) {
   ajk_osd_decode(&m.cfg, &s, soft, &res);
   EXPECT_EQ("cost tie index", res.index, 0);
   EXPECT_EQ("cost tie cost", res.cost, 5);
-  EXPECT_TRUE("cost tie correction {0}", ajk_osd_cset_get(&res.correction, 0) && ajk_osd_cset_weight(&res.correction) == 1);
+  EXPECT_TRUE("cost tie correction {0}",
+              ajk_osd_cset_get(&res.correction, 0) && ajk_osd_cset_weight(&res.correction) == 1);
   EXPECT_EQ("cost tie residual", res.residual, 1);
   EXPECT_EQ("cost tie status beat", ajk_osd_status_beat(&res, 1),
             1ull | 1ull << 9 | 1ull << 16 | 1ull << 24 | 5ull << 48);
@@ -834,7 +837,8 @@ static void test_outside_image(void) {
   ajk_osd_decode(&m.cfg, &s, soft, &res);
   EXPECT_EQ("cheaper single index", res.index, 1);
   EXPECT_EQ("cheaper single cost", res.cost, 3);
-  EXPECT_TRUE("cheaper single correction {1}", ajk_osd_cset_get(&res.correction, 1) && ajk_osd_cset_weight(&res.correction) == 1);
+  EXPECT_TRUE("cheaper single correction {1}",
+              ajk_osd_cset_get(&res.correction, 1) && ajk_osd_cset_weight(&res.correction) == 1);
   EXPECT_EQ("cheaper single residual", res.residual, 1);
 
   /* no hard decision can reproduce an odd-weight syndrome, also with FORCE 0 and x̂ = 0 */
@@ -959,7 +963,8 @@ static void test_pair_choice(void) {
   ajk_osd_build_cfg(&m.regs, &m.cfg);
   ajk_osd_decode(&m.cfg, &s, soft, &res);
   EXPECT_TRUE("pair code correction {2, 3}", ajk_osd_cset_weight(&res.correction) == 2 &&
-                                               ajk_osd_cset_get(&res.correction, 2) && ajk_osd_cset_get(&res.correction, 3));
+                                                 ajk_osd_cset_get(&res.correction, 2) &&
+                                                 ajk_osd_cset_get(&res.correction, 3));
   EXPECT_EQ("pair code status beat", ajk_osd_status_beat(&res, 0xFF),
             0xFFull | 1ull << 8 | 1ull << 9 | 2ull << 16 | 6ull << 40 | 2ull << 48);
 
@@ -1012,7 +1017,8 @@ static void test_soft_extremes(void) {
   ajk_osd_rvec_flip(&s, 2);
   ajk_osd_decode(&m.cfg, &s, soft, &res);
   EXPECT_EQ("-2047 bypassed", res.bypassed, 1);
-  EXPECT_TRUE("-2047 bypass correction", ajk_osd_cset_weight(&res.correction) == 1 && ajk_osd_cset_get(&res.correction, 4));
+  EXPECT_TRUE("-2047 bypass correction",
+              ajk_osd_cset_weight(&res.correction) == 1 && ajk_osd_cset_get(&res.correction, 4));
 
   /* -2048 from the 12-bit field sorts first, and with FORCE the elimination runs */
   m.regs.mode = 1;
