@@ -54,8 +54,9 @@ module ajk_osd_out_checker #(
                 cmd_open <= 1'b0;
             end
 
-            if (out_done) result_owed <= 1'b1;
-            else if (res_take) result_owed <= 1'b0;
+            // the result can move in the cycle of its out_done
+            if (res_take) result_owed <= 1'b0;
+            else if (out_done) result_owed <= 1'b1;
 
             if (out_he_clear) he_open <= 1'b1;
             else if (out_done) he_open <= 1'b0;
