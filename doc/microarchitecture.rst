@@ -743,7 +743,8 @@ because the pick of stage rows − 1 among the stages takes two registered
 levels. A captured pivot shows on ``elim_stage_*`` and ``elim_rank`` in the
 cycle after its capture.
 
-Sweep choice, held until the output unit takes it.
+Sweep choice, held until the output unit takes it. ``seq_chain_clear``
+drops a choice that has not been taken.
 
 =======================  =====  ======================================================
 signal                   width  meaning
@@ -761,7 +762,10 @@ signal                   width  meaning
 
 Sequencer to output unit, and output unit to host. The sequencer holds
 ``seq_syndrome`` from job entry until ``out_done``. The output unit takes
-``order_rec_hard`` in the cycle it takes a bypass command.
+``order_rec_hard`` in the cycle it takes a bypass command. ``out_done`` is
+one cycle long and comes in the first cycle of ``out_res_valid``. The result
+then stays unchanged until a cycle with ``host_res_ready``, which moves it,
+and ``out_cmd_ready`` is 0 until the cycle after that.
 
 =======================  =====  ======================================================
 signal                   width  meaning
