@@ -59,18 +59,34 @@ module ajk_osd_elim #(
     endfunction
 
     // CHAIN
-    wire [       ROWS-1:0] elim_stage_in_valid;
-    wire [       ROWS-1:0] elim_stage_in_synd;
-    wire [       ROWS-1:0] elim_capture;
-    wire [       ROWS-1:0] chain_valid;
-    wire [       ROWS-1:0] chain_synd;
-    wire [  ROWS*ROWS-1:0] chain_vec;
-    wire [     TAGS_W-1:0] chain_tag;
-    wire [ROWS*COLS_W-1:0] chain_index;
-    wire [ROWS*COST_W-1:0] chain_cost;
-    wire [  ROWS*ROWS-1:0] elim_pivot_vec;
-    wire [  ROWS*ROWS-1:0] elim_pivot_check;
-    wire [     TAGS_W-1:0] elim_pivot_tag;
+    wire    [       ROWS-1:0] elim_stage_in_valid;
+    wire    [       ROWS-1:0] elim_stage_in_synd;
+    wire    [       ROWS-1:0] elim_capture;
+    wire    [       ROWS-1:0] chain_valid;
+    wire    [       ROWS-1:0] chain_synd;
+    wire    [  ROWS*ROWS-1:0] chain_vec;
+    wire    [     TAGS_W-1:0] chain_tag;
+    wire    [ROWS*COLS_W-1:0] chain_index;
+    wire    [ROWS*COST_W-1:0] chain_cost;
+    wire    [  ROWS*ROWS-1:0] elim_pivot_vec;
+    wire    [  ROWS*ROWS-1:0] elim_pivot_check;
+    wire    [     TAGS_W-1:0] elim_pivot_tag;
+
+    // STAGES INSIDE THE CODE
+    // A beat is dropped after stage cfg_rows - 1, where it has left, so that
+    // a larger row count of a later configuration never lets it leave again.
+    reg     [       ROWS-1:0] chain_live_q;
+    integer                   live_index;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            chain_live_q <= {ROWS{1'b0}};
+        end else begin
+            for (live_index = 0; live_index < ROWS; live_index = live_index + 1) begin
+                chain_live_q[live_index] <= ({24'd0, cfg_rows} > live_index);
+            end
+        end
+    end
 
     genvar stage;
     generate
@@ -85,14 +101,14 @@ module ajk_osd_elim #(
             wire [  COST_W-1:0] in_cost;
 
             if (stage == 0) begin : g_head
-                assign in_valid = colgen_col_valid;
+                assign in_valid = colgen_col_valid && chain_live_q[0];
                 assign in_synd  = colgen_col_synd;
                 assign in_vec   = colgen_col_vec;
                 assign in_tag   = 1'b0;
                 assign in_index = colgen_col_index;
                 assign in_cost  = colgen_col_cost;
             end else begin : g_link
-                assign in_valid = chain_valid[stage-1];
+                assign in_valid = chain_valid[stage-1] && chain_live_q[stage];
                 assign in_synd  = chain_synd[stage-1];
                 assign in_vec   = chain_vec[ROWS*(stage-1)+:ROWS];
                 assign in_tag   = chain_tag[tag_base(stage-1)+:stage];
