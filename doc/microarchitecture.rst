@@ -740,8 +740,9 @@ signal                   width  meaning
 
 A beat that is not captured leaves rows + 2 cycles after it enters stage 0,
 because the pick of stage rows − 1 among the stages takes two registered
-levels. A captured pivot shows on ``elim_stage_*`` and ``elim_rank`` in the
-cycle after its capture.
+levels. A beat goes no further than stage rows − 1, so a later configuration
+with more rows never sees it again. A captured pivot shows on
+``elim_stage_*`` and ``elim_rank`` in the cycle after its capture.
 
 Sweep choice, held until the output unit takes it. ``seq_chain_clear``
 drops a choice that has not been taken.
