@@ -51,9 +51,21 @@ module ajk_osd_host_result #(
     wire host_result_is_bypass = !out_res_status[AJK_OSD_RES_OSD] &&
         (out_res_status[AJK_OSD_RES_ERR_LSB+:AJK_OSD_ERR_W] == AJK_OSD_JOB_OK);
 
+    // RESULT LENGTH
+    // A result keeps the length of the configuration that decoded it. The count follows
+    // the configuration only while the output unit offers no result, because a commit can
+    // run once the core is free, while a result still waits there or in this buffer.
+    reg [2:0] host_result_corr_beats_q;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            host_result_corr_beats_q <= 3'd0;
+        end else if (!out_res_valid) begin
+            host_result_corr_beats_q <= cfg_corr_beats;
+        end
+    end
+
     // CONTROL
-    // The beat count is taken with the result, so a commit while the result waits
-    // does not change its length.
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             host_result_full_q   <= 1'b0;
@@ -65,7 +77,7 @@ module ajk_osd_host_result #(
             host_result_full_q <= host_result_full_next;
             host_result_free_q <= !host_result_full_next;
             if (host_result_load) begin
-                host_result_left_q   <= cfg_corr_beats + 1'b1;
+                host_result_left_q   <= host_result_corr_beats_q + 1'b1;
                 host_result_tag_q    <= out_res_status[AJK_OSD_RES_TAG_LSB+:AJK_OSD_TAG_W];
                 host_result_bypass_q <= host_result_is_bypass;
             end else if (host_result_send) begin

@@ -310,14 +310,19 @@ module ajk_osd_host_checker #(
     int                    res_left;
     int                    res_sent;
 
+    // a result is as long as the configuration in force when the output unit offered it
+    logic [           2:0] offer_beats;
+
     always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            res_left <= 0;
-            res_sent <= 0;
+            res_left    <= 0;
+            res_sent    <= 0;
+            offer_beats <= 3'd0;
         end else begin
+            if (!out_res_valid) offer_beats <= cfg_corr_beats;
             if (res_load) begin
                 res_data <= {CORR_BITS'(out_res_corr), out_res_status};
-                res_left <= int'(cfg_corr_beats) + 1;
+                res_left <= int'(offer_beats) + 1;
                 res_sent <= 0;
             end else if (res_fire) begin
                 res_left <= res_left - 1;
