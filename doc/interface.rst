@@ -579,6 +579,10 @@ output unit's own register, so a result waiting on backpressure never reads
 state of the job behind it. The result buffer holds one result, so the next
 job runs while a result is held.
 
+A result that waits on backpressure does not keep the block from being
+idle, so a commit can run while results wait. Every such result keeps the
+number of correction beats of the configuration that decoded it.
+
 Post-processor budgets
 ~~~~~~~~~~~~~~~~~~~~~~
 

@@ -649,6 +649,10 @@ signal                   width  meaning
 Soft beats, host to order and column generator. The host takes the first
 beat of a record only while ``order_bank_free`` is 1, and every later beat of
 it without a stall. Beats past the expected count are accepted and dropped.
+The beats reach these units one cycle after they are accepted. The host
+holds the first beat of a record off while ``host_soft_done`` is 1 and in the
+cycle after, because ``order_bank_free``, ``order_rec_count`` and
+``seq_rec_waiting`` count the record that ended only from then on.
 
 =======================  =====  ======================================================
 signal                   width  meaning
@@ -656,7 +660,7 @@ signal                   width  meaning
 ``host_soft_beat``       1      a beat within the expected length
 ``host_soft_first``      1      with ``host_soft_beat``, the first beat of a record
 ``host_soft_data``       4·12   the four soft values of the beat, field i at
-                                [12i + 11 : 12i]
+                                [12i + 11 : 12i], 0 past ``cfg_cols``
 ``host_soft_col``        9      column of field 0, 4k on beat k
 ``host_soft_done``       1      the record's ``tlast`` beat was accepted (with the last
                                 ``host_soft_beat``, or alone after a long record)
@@ -789,4 +793,7 @@ signal                   width  meaning
 
 The host takes ``ENABLE``'s gate of a soft record from ``host_fifo_count``
 and ``seq_rec_waiting``, and idle from its own inputs, ``order_rec_count``
-and ``seq_busy``.
+and ``seq_busy``. For idle, a record counts as partly received until the
+cycle after its ``host_soft_done``. The host takes a result's length from
+``cfg_corr_beats`` as it was in the last cycle before ``out_res_valid`` rose,
+because a commit can run while a result waits in the output unit.
