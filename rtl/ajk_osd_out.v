@@ -144,7 +144,6 @@ module ajk_osd_out #(
     reg     [COL_W-1:0] pick_col_q;
     reg                 map_valid_q;
     reg     [COL_W-1:0] map_col_q;
-    reg                 he_guard_q;  // H.e was written in the last cycle
     reg     [COL_W-1:0] pick_stage_col;
     integer             stage;
 
@@ -160,11 +159,9 @@ module ajk_osd_out #(
         if (!rst_n) begin
             pick_valid_q <= 1'b0;
             map_valid_q  <= 1'b0;
-            he_guard_q   <= 1'b0;
         end else begin
             pick_valid_q <= walk_issue;
             map_valid_q  <= pick_valid_q;
-            he_guard_q   <= map_valid_q || out_take;
         end
     end
 
@@ -206,7 +203,7 @@ module ajk_osd_out #(
     reg [PARTS*RESID_W-1:0] count_part;
     reg [RESID_W-1:0] count_total;
     wire                     count_start = (out_state_q == STATE_DRAIN) && !pick_valid_q &&
-        !map_valid_q && !he_guard_q && !colgen_he_busy;
+        !map_valid_q && !colgen_he_busy;
     integer bit_index;
     integer group;
     integer part;
