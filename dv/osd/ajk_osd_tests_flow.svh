@@ -1,0 +1,606 @@
+// Packet errors, pairing, flow control, ENABLE and reset under traffic.
+
+// Short and long packets on each input, mixed with good jobs.
+class ajk_osd_test_packet_errors extends ajk_osd_test;
+  function new(ajk_osd_env env);
+    super.new("packet_errors", env);
+  endfunction
+
+  virtual task body();
+    ajk_code code = (env.max_rows >= 72) ? ajk_codes::gross() : max_code("errors_code");
+    ajk_osd_config cfg = full_search(code);
+    ajk_osd_packet synds[$];
+    ajk_osd_packet softs[$];
+    // synd error, synd extra beats, soft error, soft extra beats
+    int kinds[$][4];
+    int want[int];
+    int first = env.sb.finished.size();
+    kinds.push_back('{AJK_JOB_OK, 0, AJK_JOB_OK, 0});
+    if (cfg.synd_beats() > 1) kinds.push_back('{AJK_JOB_SHORT, 1, AJK_JOB_OK, 0});
+    kinds.push_back('{AJK_JOB_LONG, 1, AJK_JOB_OK, 0});
+    kinds.push_back('{AJK_JOB_LONG, 3, AJK_JOB_OK, 0});
+    if (cfg.soft_beats() > 1) begin
+      kinds.push_back('{AJK_JOB_OK, 0, AJK_JOB_SHORT, 1});
+      kinds.push_back('{AJK_JOB_OK, 0, AJK_JOB_SHORT, cfg.soft_beats() - 1});
+      kinds.push_back('{AJK_JOB_LONG, 2, AJK_JOB_SHORT, 1});
+    end
+    kinds.push_back('{AJK_JOB_OK, 0, AJK_JOB_LONG, 1});
+    kinds.push_back('{AJK_JOB_OK, 0, AJK_JOB_LONG, 4});
+    if (cfg.synd_beats() > 1) kinds.push_back('{AJK_JOB_SHORT, 1, AJK_JOB_LONG, 2});
+    env.program_ok(cfg);
+    for (int round = 0; round < 2; round++) begin
+      if (round == 1) kinds.shuffle();
+      foreach (kinds[n]) begin
+        ajk_cols_t err = random_error(cfg, 30_000);
+        int values[$];
+        int code_of;
+        soft_values(cfg, err, values, 2047, 8);
+        add_job(cfg, cfg.code.syndrome_of(err), values, synds, softs, kinds[n][0], kinds[n][2],
+                kinds[n][1], kinds[n][3]);
+        add_random_job(cfg, 30_000, synds, softs);
+        code_of = (kinds[n][0] == AJK_JOB_SHORT) ? AJK_OSD_JOB_SYND_SHORT :
+            (kinds[n][0] == AJK_JOB_LONG) ? AJK_OSD_JOB_SYND_LONG :
+            (kinds[n][2] == AJK_JOB_SHORT) ? AJK_OSD_JOB_SOFT_SHORT :
+            (kinds[n][2] == AJK_JOB_LONG) ? AJK_OSD_JOB_SOFT_LONG : AJK_OSD_JOB_OK;
+        want[code_of] = want.exists(code_of) ? want[code_of] + 1 : 1;
+      end
+    end
+    run(synds, softs);
+    foreach (want[code_of]) begin
+      if (code_of != AJK_OSD_JOB_OK && results_with_error(first, code_of) != want[code_of])
+        fail($sformatf(
+             "%0d results with error %0d, expected %0d",
+             results_with_error(
+                 first, code_of
+             ),
+             code_of,
+             want[code_of]
+             ));
+    end
+  endtask
+endclass
+
+// A dropped and a duplicated packet on each input, each followed by good jobs that must decode.
+class ajk_osd_test_pairing_recovery extends ajk_osd_test;
+  function new(ajk_osd_env env);
+    super.new("pairing_recovery", env);
+  endfunction
+
+  function void good_jobs(ajk_osd_config cfg, int count, ref ajk_osd_packet synds[$],
+                          ref ajk_osd_packet softs[$]);
+    for (int n = 0; n < count; n++) add_random_job(cfg, 40_000, synds, softs, 8);
+  endfunction
+
+  virtual task body();
+    ajk_code code = (env.max_rows >= 72) ? ajk_codes::three_type() : max_code("pairing_code");
+    ajk_osd_config cfg = full_search(code);
+    ajk_osd_packet synds[$];
+    ajk_osd_packet softs[$];
+    int first;
+    int goods;
+    env.program_ok(cfg);
+    first = env.sb.finished.size();
+    good_jobs(cfg, 2, synds, softs);
+
+    // dropped syndrome packet: its record is retired alone
+    add_random_job(cfg, 40_000, synds, softs);
+    void'(synds.pop_back());
+    softs[$].after = synds[$];
+    good_jobs(cfg, 3, synds, softs);
+
+    // dropped record: its packet is retired by the next record
+    add_random_job(cfg, 40_000, synds, softs);
+    void'(softs.pop_back());
+    good_jobs(cfg, 3, synds, softs);
+
+    // duplicated syndrome packet: the copy is retired by the next record
+    add_random_job(cfg, 40_000, synds, softs);
+    begin
+      ajk_osd_packet copy = env.synd_packet(cfg, synds[$].syndrome, synds[$].tag);
+      synds.push_back(copy);
+    end
+    good_jobs(cfg, 3, synds, softs);
+
+    // duplicated record: the copy finds no packet and is retired alone
+    add_random_job(cfg, 40_000, synds, softs);
+    begin
+      int values[$];
+      for (int q = 0; q < cfg.columns(); q++) values.push_back(softs[$].llr[q]);
+      softs.push_back(env.soft_record(cfg, values, softs[$].tag));
+      softs[$].after = synds[$];
+    end
+    good_jobs(cfg, 3, synds, softs);
+
+    // two dropped records in a row: both packets are retired, oldest first
+    add_random_job(cfg, 40_000, synds, softs);
+    void'(softs.pop_back());
+    add_random_job(cfg, 40_000, synds, softs);
+    void'(softs.pop_back());
+    good_jobs(cfg, 3, synds, softs);
+
+    run(synds, softs);
+    goods = decoded_since(first);
+    if (results_with_error(
+            first, AJK_OSD_JOB_UNPAIRED_SOFT
+        ) != 2 || results_with_error(
+            first, AJK_OSD_JOB_UNPAIRED_SYND
+        ) != 4 || goods != 19)
+      fail($sformatf(
+           "%0d UNPAIRED_SOFT, %0d UNPAIRED_SYND and %0d decoded results, expected 2, 4 and 19",
+           results_with_error(
+               first, AJK_OSD_JOB_UNPAIRED_SOFT
+           ),
+           results_with_error(
+               first, AJK_OSD_JOB_UNPAIRED_SYND
+           ),
+           goods
+           ));
+  endtask
+endclass
+
+// The syndrome FIFO full, both order banks taken, and both under held results.
+class ajk_osd_test_fifo_full extends ajk_osd_test;
+  function new(ajk_osd_env env);
+    super.new("fifo_full", env);
+  endfunction
+
+  virtual task body();
+    ajk_code code = (env.max_rows >= 72) ? ajk_codes::gross() : max_code("fifo_code");
+    ajk_osd_config cfg = full_search(code);
+    ajk_osd_packet synds[$];
+    ajk_osd_packet softs[$];
+    ajk_osd_packet none[$];
+    env.program_ok(cfg);
+
+    // FOUR PACKETS HELD, THE FIFTH WAITS
+    for (int n = 0; n < 5; n++) add_random_job(cfg, 40_000, synds, softs);
+    for (int n = 0; n < 4; n++) env.send_packet(synds[n]);
+    fork
+      env.send_packet(synds[4]);
+    join_none
+    env.wait_cycles(1_000);
+    if (synds[4].first_beat_cycle != 0) fail("a fifth syndrome packet was taken with four held");
+    expect_status_bits(1, 0, 0, "with four syndrome packets held");
+    env.send_streams(none, softs);
+    env.wait_drained();
+
+    // TWO RECORDS HELD WITHOUT PACKETS, THE THIRD WAITS
+    synds.delete();
+    softs.delete();
+    for (int n = 0; n < 3; n++) begin
+      add_random_job(cfg, 40_000, synds, softs);
+      softs[n].after = null;
+    end
+    env.send_packet(softs[0]);
+    env.send_packet(softs[1]);
+    fork
+      env.send_packet(softs[2]);
+    join_none
+    env.wait_cycles(1_000);
+    if (softs[2].first_beat_cycle != 0) fail("a third soft record was taken with two held");
+    expect_status_bits(1, 0, 0, "with two soft records held");
+    env.send_streams(synds, none);
+    env.wait_drained();
+
+    // BOTH FULL UNDER HELD RESULTS
+    synds.delete();
+    softs.delete();
+    env.res_mon.hold = 1;
+    for (int n = 0; n < 8; n++) add_random_job(cfg, 40_000, synds, softs);
+    fork
+      env.send_streams(synds, softs);
+    join_none
+    env.wait_cycles(6_000);
+    env.res_mon.hold = 0;
+    env.wait_drained();
+  endtask
+endclass
+
+// Results held across two jobs with different orders, then a reconfiguration while they wait.
+class ajk_osd_test_output_backpressure extends ajk_osd_test;
+  function new(ajk_osd_env env);
+    super.new("output_backpressure", env);
+  endfunction
+
+  virtual task body();
+    ajk_code code = (env.max_rows >= 72) ? ajk_codes::gross() : max_code("held_code");
+    ajk_code other = (env.max_rows >= 72) ? ajk_codes::lift_max() : random_code("other_code");
+    ajk_osd_config cfg = full_search(code);
+    ajk_osd_config next_cfg = config_of(other, env.max_singles / 2, env.max_lambda / 2);
+    ajk_osd_packet synds[$];
+    ajk_osd_packet softs[$];
+    bit [31:0] status;
+    longint unsigned start;
+    cfg.random_costs(1, 30);
+    env.program_ok(cfg);
+
+    // two jobs behind a held result stream; the second job's order reverses the first's
+    env.res_mon.hold = 1;
+    begin
+      ajk_cols_t err = random_error(cfg, 40_000);
+      int values[$];
+      int reversed[$];
+      soft_values(cfg, err, values, 2047, 10);
+      foreach (values[q]) reversed.push_back(values[q] == -2048 ? 2047 : -values[q]);
+      add_job(cfg, cfg.code.syndrome_of(err), values, synds, softs);
+      add_job(cfg, cfg.code.syndrome_of(random_error(cfg, 40_000)), reversed, synds, softs);
+    end
+    env.send_streams(synds, softs);
+
+    // the block becomes idle with both results waiting
+    start = env.cycle();
+    do env.read_status(status); while (!status[AJK_OSD_STAT_IDLE] && env.cycle() - start < 20_000);
+    if (!status[AJK_OSD_STAT_IDLE] || status[AJK_OSD_STAT_BUSY])
+      fail($sformatf("STATUS 0x%08x with two results held: expected IDLE 1, BUSY 0", status));
+
+    // reconfigure while they wait; they keep their own geometry
+    env.set_enable(0);
+    env.wait_idle("with results held");
+    begin
+      bit [11:0] addr [$];
+      bit [31:0] data [$];
+      bit [ 1:0] resp;
+      next_cfg.reg_image(addr, data);
+      foreach (addr[n]) env.expect_write(addr[n], data[n], 0, "with results held");
+      env.write(AJK_OSD_REG_CTRL, 32'h1, resp);
+      if (resp != 0) fail("the commit with results held was refused");
+      env.active = next_cfg;
+      env.sb.active = next_cfg;
+    end
+    env.wait_cycles(200);
+    env.res_mon.hold = 0;
+    env.wait_drained();
+
+    // jobs of the new configuration, then random backpressure
+    synds.delete();
+    softs.delete();
+    for (int n = 0; n < 3; n++) add_random_job(next_cfg, 40_000, synds, softs);
+    run(synds, softs);
+    env.program_ok(cfg);
+    synds.delete();
+    softs.delete();
+    env.res_mon.ready_pct = 15;
+    for (int n = 0; n < 6; n++) add_random_job(cfg, 40_000, synds, softs);
+    run(synds, softs);
+
+    // three jobs behind a held stream
+    synds.delete();
+    softs.delete();
+    env.res_mon.hold = 1;
+    for (int n = 0; n < 3; n++) add_random_job(cfg, 40_000, synds, softs);
+    fork
+      env.send_streams(synds, softs);
+    join_none
+    env.wait_cycles(4_000);
+    env.res_mon.hold = 0;
+    env.res_mon.ready_pct = 70;
+    env.wait_drained();
+  endtask
+endclass
+
+// ENABLE cleared between the two packets of a job and in the middle of each packet, then a
+// reconfiguration and re-enable.
+class ajk_osd_test_enable_between_packets extends ajk_osd_test;
+  function new(ajk_osd_env env);
+    super.new("enable_between_packets", env);
+  endfunction
+
+  virtual task body();
+    ajk_code code = (env.max_rows >= 72) ? ajk_codes::gross() : max_code("enable_code");
+    ajk_code other = (env.max_rows >= 72) ? ajk_codes::cluster_two() : random_code("other_code");
+    ajk_osd_config cfg = full_search(code);
+    ajk_osd_config next_cfg = full_search(other, 0);
+    ajk_osd_packet synds[$];
+    ajk_osd_packet softs[$];
+    ajk_osd_packet blocked[$];
+    ajk_osd_packet blocked_soft[$];
+    env.program_ok(cfg);
+
+    // BETWEEN THE PACKETS
+    add_random_job(cfg, 40_000, synds, softs);
+    add_random_job(cfg, 40_000, blocked, blocked_soft);
+    env.send_packet(synds[0]);
+    env.set_enable(0, 0);
+    expect_status_bits(0, 0, 0, "with a syndrome packet held and ENABLE clear");
+    env.expect_write(AJK_OSD_REG_GEOMETRY, 32'h0000_1111, 2, "while disabled and not idle", 0);
+    env.expect_write(AJK_OSD_REG_MODE, 32'h1, 2, "while disabled and not idle", 0);
+    env.expect_write(AJK_OSD_REG_CTRL, 32'h1, 2, "to set ENABLE while not idle", 0);
+    // The next packet stays offered: a stream source never withdraws tvalid.
+    fork
+      env.send_packet(blocked[0]);
+    join_none
+    env.send_packet(softs[0]);
+    while (!env.sb.drained()) env.wait_cycles(1);
+    env.wait_idle("after the held job ran with ENABLE clear");
+    env.wait_cycles(200);
+    if (blocked[0].first_beat_cycle != 0) fail("a syndrome packet was taken with ENABLE clear");
+    expect_status_bits(0, 1, 0, "after the held job");
+
+    // RECONFIGURE AND RE-ENABLE
+    // The offered packet is taken under the new geometry, and its record follows.
+    env.program_ok(next_cfg, 0);
+    while (!blocked[0].sent) env.wait_cycles(1);
+    env.send_packet(blocked_soft[0]);
+    env.wait_drained();
+    synds.delete();
+    softs.delete();
+    for (int n = 0; n < 3; n++) add_random_job(next_cfg, 40_000, synds, softs);
+    run(synds, softs);
+
+    // IN THE MIDDLE OF A PACKET
+    // A one-beat syndrome packet has no middle, so a long one stands in for it.
+    env.program_ok(cfg);
+    for (int part = 0; part < 2; part++) begin
+      synds.delete();
+      softs.delete();
+      if (part == 0 && cfg.synd_beats() == 1) begin
+        ajk_cols_t err = random_error(cfg, 40_000);
+        int values[$];
+        soft_values(cfg, err, values);
+        add_job(cfg, cfg.code.syndrome_of(err), values, synds, softs, AJK_JOB_LONG);
+      end else add_random_job(cfg, 40_000, synds, softs);
+      if (part == 0) begin
+        fork
+          env.send_packet(synds[0], 0);
+        join_none
+        while (synds[0].first_beat_cycle == 0) env.wait_cycles(1);
+        env.wait_cycles(2);
+        env.set_enable(0, 0);
+        env.synd.release_hold = 1;
+        while (!synds[0].sent) env.wait_cycles(1);
+        env.send_packet(softs[0]);
+      end else begin
+        env.send_packet(synds[0]);
+        fork
+          env.send_packet(softs[0], 1);
+        join_none
+        while (softs[0].first_beat_cycle == 0) env.wait_cycles(1);
+        env.wait_cycles(3);
+        env.set_enable(0, 0);
+        env.soft_in.release_hold = 1;
+        while (!softs[0].sent) env.wait_cycles(1);
+      end
+      if (!synds[0].taken || !softs[0].taken)
+        fail($sformatf("a packet started before ENABLE was cleared was not taken (part %0d)", part
+             ));
+      env.wait_drained();
+      env.wait_idle("after a packet finished with ENABLE clear");
+      env.program_ok(part == 0 ? next_cfg : cfg);
+      synds.delete();
+      softs.delete();
+      add_random_job(part == 0 ? next_cfg : cfg, 40_000, synds, softs);
+      run(synds, softs);
+      env.program_ok(cfg);
+    end
+  endtask
+endclass
+
+// A record whose syndrome packet was lost waits in a bank; ENABLE is then cleared. The next
+// syndrome packet does not open a new job, so it is taken, the record is retired and the block
+// drains.
+class ajk_osd_test_enable_orphan_record extends ajk_osd_test;
+  function new(ajk_osd_env env);
+    super.new("enable_orphan_record", env);
+  endfunction
+
+  virtual task body();
+    ajk_code code = (env.max_rows >= 72) ? ajk_codes::gross() : max_code("orphan_code");
+    ajk_osd_config cfg = full_search(code);
+    ajk_osd_packet synds[$];
+    ajk_osd_packet softs[$];
+    bit refused;
+    env.program_ok(cfg);
+    add_random_job(cfg, 40_000, synds, softs);
+    void'(synds.pop_back());
+    softs[0].after = null;
+    add_random_job(cfg, 40_000, synds, softs);
+    env.send_packet(softs[0]);
+    env.wait_cycles(50);
+    env.set_enable(0, 0);
+    expect_status_bits(0, 0, 0, "with a lone record held and ENABLE clear");
+    fork
+      begin
+        fork
+          env.send_streams(synds, '{softs[1]});
+        join_none
+        env.wait_cycles(3_000);
+        refused = !synds[0].taken;
+        // Nothing but a reset ends a refusal; it keeps the rest of the test meaningful.
+        if (refused) env.reset();
+        else env.wait_drained(20_000);
+        disable fork;
+      end
+    join
+    env.recover();
+    if (refused) begin
+      fail("the syndrome packet that the held record waits for was refused");
+      return;
+    end
+    env.wait_idle("after the lone record was retired");
+    if (results_with_error(0, AJK_OSD_JOB_UNPAIRED_SOFT) != 1)
+      fail("the lone record was not retired");
+    env.program_ok(cfg);
+    synds.delete();
+    softs.delete();
+    for (int n = 0; n < 2; n++) add_random_job(cfg, 40_000, synds, softs);
+    run(synds, softs);
+  endtask
+endclass
+
+// Gaps on both inputs, tuser noise on later beats, records that arrive before their packets.
+class ajk_osd_test_input_gaps extends ajk_osd_test;
+  function new(ajk_osd_env env);
+    super.new("input_gaps", env);
+  endfunction
+
+  virtual task body();
+    ajk_code code = (env.max_rows >= 72) ? ajk_codes::cluster_two() : random_code("gaps_code");
+    ajk_osd_config cfg = full_search(code);
+    ajk_osd_packet synds[$];
+    ajk_osd_packet softs[$];
+    cfg.random_costs(1, 20);
+    env.program_ok(cfg);
+    env.synd.gap_pct = 70;
+    env.soft_in.gap_pct = 70;
+    env.res_mon.ready_pct = 40;
+    for (int n = 0; n < 10; n++) add_random_job(cfg, 40_000, synds, softs);
+    run(synds, softs);
+
+    // record first, while the FIFO is empty
+    for (int n = 0; n < 3; n++) begin
+      synds.delete();
+      softs.delete();
+      add_random_job(cfg, 40_000, synds, softs);
+      softs[0].after = null;
+      env.send_packet(softs[0]);
+      env.wait_cycles($urandom_range(200, 1));
+      env.send_packet(synds[0]);
+      env.wait_drained();
+    end
+    env.synd.gap_pct = 20;
+    env.soft_in.gap_pct = 20;
+    env.res_mon.ready_pct = 70;
+  endtask
+endclass
+
+// Reset in mid-job, in the middle of a packet on each input and in the middle of a result,
+// each followed by accesses in the first cycle after reset.
+class ajk_osd_test_reset_mid_job extends ajk_osd_test;
+  function new(ajk_osd_env env);
+    super.new("reset_mid_job", env);
+  endfunction
+
+  // Traffic up to the point named by kind, then reset.
+  task reset_during(ajk_osd_config cfg, string kind);
+    ajk_osd_packet synds[$];
+    ajk_osd_packet softs[$];
+    env.program_ok(cfg);
+    for (int n = 0; n < 3; n++) begin
+      if (kind == "synd_packet" && n == 2 && cfg.synd_beats() == 1) begin
+        ajk_cols_t err = random_error(cfg, 40_000);
+        int values[$];
+        soft_values(cfg, err, values);
+        add_job(cfg, cfg.code.syndrome_of(err), values, synds, softs, AJK_JOB_LONG);
+      end else add_random_job(cfg, 40_000, synds, softs);
+    end
+    fork
+      begin
+        case (kind)
+          "core": begin
+            fork
+              env.send_streams(synds[0:1], softs[0:1]);
+            join_none
+            while (!softs[1].taken) env.wait_cycles(1);
+            env.wait_cycles($urandom_range(40, 5));
+          end
+          "synd_packet": begin
+            env.send_streams(synds[0:1], softs[0:1]);
+            fork
+              env.send_packet(synds[2], 0);
+            join_none
+            while (synds[2].first_beat_cycle == 0) env.wait_cycles(1);
+            env.wait_cycles(2);
+          end
+          "soft_packet": begin
+            env.send_streams(synds[0:1], softs[0:1]);
+            env.send_packet(synds[2]);
+            fork
+              env.send_packet(softs[2], 1);
+            join_none
+            while (softs[2].first_beat_cycle == 0) env.wait_cycles(1);
+            env.wait_cycles(3);
+          end
+          default: begin
+            env.res_mon.ready_pct = 100;
+            fork
+              env.send_streams(synds, softs);
+            join_none
+            @(posedge env.clk_if.clk iff env.res_mon.vif.tvalid && env.res_mon.vif.tready);
+            env.res_mon.hold = 1;
+            env.wait_cycles(2);
+          end
+        endcase
+        env.reset($urandom_range(6, 1));
+        disable fork;
+      end
+    join
+    env.res_mon.hold = 0;
+    env.res_mon.ready_pct = 70;
+    env.recover();
+  endtask
+
+  // Confirms on the edge after the first cycle that the stimulus was offered in it.
+  task offered_in_first_cycle(bit write, bit read, bit synd, bit record);
+    @(posedge env.clk_if.clk);
+    if (write && !(env.axil.vif.awvalid && env.axil.vif.wvalid))
+      fail("the write was not offered in the first cycle after reset");
+    if (read && !env.axil.vif.arvalid)
+      fail("the read was not offered in the first cycle after reset");
+    if (synd && !env.synd.vif.tvalid)
+      fail("the syndrome beat was not offered in the first cycle after reset");
+    if (record && !env.soft_in.vif.tvalid)
+      fail("the soft beat was not offered in the first cycle after reset");
+    if (env.res_mon.vif.tvalid) fail("the result stream is valid in the first cycle after reset");
+  endtask
+
+  virtual task body();
+    ajk_code code = (env.max_rows >= 72) ? ajk_codes::gross() : max_code("reset_code");
+    ajk_osd_config cfg = full_search(code);
+    string kinds[4] = '{"core", "synd_packet", "soft_packet", "result"};
+    string accesses[5] = '{"write", "read", "commit", "streams", "all"};
+    for (int n = 0; n < 8; n++) begin
+      string kind = kinds[n%4];
+      string access = accesses[n%5];
+      bit write = (access == "write" || access == "all");
+      bit read = (access == "read" || access == "all");
+      bit commit = (access == "commit");
+      bit streams = (access == "streams" || access == "all");
+      bit [31:0] data;
+      bit [1:0] resp;
+      bit [1:0] wresp;
+      bit [31:0] cost = 32'($urandom_range(255, 1));
+      ajk_osd_packet synds[$];
+      ajk_osd_packet softs[$];
+      $display("[%0d] reset during %s, then %s in the first cycle", env.cycle(), kind, access);
+      reset_during(cfg, kind);
+      add_random_job(cfg, 40_000, synds, softs);
+      softs[0].after = null;
+      env.axil.max_delay = 0;
+      env.synd.gap_pct = 0;
+      env.soft_in.gap_pct = 0;
+      fork
+        if (streams) env.send_packet(synds[0], -1, 1);
+        if (streams) env.send_packet(softs[0], -1, 1);
+      join_none
+      fork
+        if (write) env.write(AJK_OSD_REG_COST_BASE + 12'h8, cost, wresp);
+        if (commit) env.write(AJK_OSD_REG_CTRL, 32'h1, wresp);
+        if (read) env.read(AJK_OSD_REG_ID, data, resp);
+        offered_in_first_cycle(write || commit, read, streams, streams);
+      join
+      env.wait_cycles(100);
+      if (read && (resp != 0 || data != ajk_osd_dpi_reg_read(32'(AJK_OSD_REG_ID), 1)))
+        fail($sformatf("ID read in the first cycle after reset: 0x%08x resp %0d", data, resp));
+      if (streams && (synds[0].first_beat_cycle != 0 || softs[0].first_beat_cycle != 0))
+        fail("a beat was taken with ENABLE at 0 after reset");
+      env.axil.max_delay = 2;
+      env.synd.gap_pct = 20;
+      env.soft_in.gap_pct = 20;
+      expect_status_bits(0, 1, 0, $sformatf("after the reset during %s", kind));
+      env.check_counters($sformatf("after the reset during %s", kind));
+      env.check_read(AJK_OSD_REG_COST_BASE + 12'h8, "after the first-cycle accesses");
+      env.check_read(AJK_OSD_REG_STATUS, "after the first-cycle accesses");
+
+      // the offered packets are taken once the block is enabled
+      env.program_ok(cfg, 0);
+      env.wait_drained();
+
+      // the block decodes again
+      env.program_ok(cfg);
+      synds.delete();
+      softs.delete();
+      for (int j = 0; j < 2; j++) add_random_job(cfg, 40_000, synds, softs);
+      run(synds, softs);
+    end
+  endtask
+endclass
