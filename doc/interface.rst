@@ -567,11 +567,15 @@ Enable, idle and flow control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``ENABLE`` gates only a packet that would open a new job: the first beat of
-a syndrome packet, and the first beat of a soft record unless the FIFO holds
-more syndrome packets than there are complete soft records waiting in the
-order banks. A record that can complete a held syndrome packet is therefore
-always accepted, and clearing ``ENABLE`` drains the block. A packet already
-started is accepted through its ``tlast``.
+a syndrome packet unless more complete soft records wait in the order banks
+than the FIFO holds syndrome packets, and the first beat of a soft record
+unless the FIFO holds more syndrome packets than there are complete soft
+records waiting in the order banks. A packet that can complete a held record,
+and a record that can complete a held syndrome packet, are therefore always
+accepted, and clearing ``ENABLE`` drains the block. A record whose syndrome
+packet was lost is then retired by the next syndrome packet, which in turn
+waits for its own record. A packet already started is accepted through its
+``tlast``.
 
 The syndrome input takes the first beat of a packet only while the FIFO,
 counting a packet being received, holds fewer than four packets. The soft
@@ -623,6 +627,7 @@ CFG write (``MODE`` included) while enabled or busy    SLVERR, no change
 ``ENABLE`` 0 to 1 while not idle                       SLVERR, no change
 ``ENABLE`` cleared in the middle of a packet           the packet is accepted through ``tlast``
 ``ENABLE`` cleared with a syndrome packet held         its soft record is accepted, the job runs
+``ENABLE`` cleared with a lone soft record held        the next syndrome packet is accepted
 syndrome packet while the FIFO holds four              ``tready`` low until a packet leaves
 soft record while both order banks are taken           ``tready`` low until a bank is free
 soft record with no packet of its tag in the FIFO      ``UNPAIRED_SOFT`` result, packets stay
