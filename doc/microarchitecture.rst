@@ -793,7 +793,7 @@ signal                   width  meaning
 
 The host takes ``ENABLE``'s gate of a soft record and of a syndrome packet
 from ``host_fifo_count`` and ``seq_rec_waiting``, and idle from its own
-inputs, ``order_rec_count`` and ``seq_busy``. For idle, a record counts as partly received until the
-cycle after its ``host_soft_done``. The host takes a result's length from
+inputs, ``order_rec_count`` and ``seq_busy``. For idle, a record counts as
+partly received until the cycle after its ``host_soft_done``. The host takes a result's length from
 ``cfg_corr_beats`` as it was in the last cycle before ``out_res_valid`` rose,
 because a commit can run while a result waits in the output unit.
