@@ -53,6 +53,7 @@ module ajk_osd_host_commit #(
     localparam integer BLOCK_COLS = AJK_OSD_MAX_BLOCK_COLS;
     localparam integer BLOCK_ROWS = AJK_OSD_MAX_BLOCK_ROWS;
     localparam integer LIST = AJK_OSD_MAX_COL_WEIGHT;
+    localparam integer LIFT = AJK_OSD_MAX_LIFT;
     localparam integer ENTRIES = BLOCK_COLS * LIST;
     localparam integer RULES = 8;
     localparam integer TOTAL_W = 12;  // products of a 4-bit count and an area up to 225
@@ -76,7 +77,11 @@ module ajk_osd_host_commit #(
     localparam [2:0] CMT_SLOT = 3'd4;
     localparam [2:0] CMT_RESULT = 3'd5;
 
+    // The walk runs twice. The first pass checks the rules, and only a configuration that
+    // passes them all is walked again to write the derived values, so a failed commit
+    // leaves the configuration of the last successful one in place.
     reg [2:0] host_commit_state_q;
+    reg host_commit_derive_q;  // second pass
     reg [RULES:1] host_commit_fail_q;
     reg host_commit_done_q;
     reg [7:0] host_commit_area_q;  // l * m
@@ -169,6 +174,7 @@ module ajk_osd_host_commit #(
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             host_commit_state_q      <= CMT_IDLE;
+            host_commit_derive_q     <= 1'b0;
             host_commit_slot_index_q <= 6'd0;
             host_commit_done_q       <= 1'b0;
         end else begin
@@ -176,6 +182,7 @@ module ajk_osd_host_commit #(
             case (host_commit_state_q)
                 CMT_IDLE: begin
                     if (host_regs_commit_start) host_commit_state_q <= CMT_GEOMETRY;
+                    host_commit_derive_q <= 1'b0;
                 end
                 CMT_GEOMETRY: begin
                     host_commit_state_q <= CMT_SIZE;
@@ -192,8 +199,13 @@ module ajk_osd_host_commit #(
                     if (host_commit_slot_index_q[5]) host_commit_state_q <= CMT_RESULT;
                 end
                 CMT_RESULT: begin
-                    host_commit_state_q <= CMT_IDLE;
-                    host_commit_done_q  <= 1'b1;
+                    if (!host_commit_derive_q && (host_commit_fail_q == {RULES{1'b0}})) begin
+                        host_commit_state_q  <= CMT_GEOMETRY;
+                        host_commit_derive_q <= 1'b1;
+                    end else begin
+                        host_commit_state_q <= CMT_IDLE;
+                        host_commit_done_q  <= 1'b1;
+                    end
                 end
                 default: begin
                     host_commit_state_q <= CMT_IDLE;
@@ -225,15 +237,13 @@ module ajk_osd_host_commit #(
                 host_commit_column_count_q[index]     <= 3'd0;
             end
         end else begin
-            if (host_commit_start) begin
-                host_commit_fail_q <= {RULES{1'b0}};
-                for (index = 0; index < BLOCK_COLS; index = index + 1) begin
-                    host_commit_column_count_q[index] <= 3'd0;
-                end
-            end
+            if (host_commit_start) host_commit_fail_q <= {RULES{1'b0}};
 
             // lift, shape and search
             if (host_commit_state_q == CMT_GEOMETRY) begin
+                for (index = 0; index < BLOCK_COLS; index = index + 1) begin
+                    host_commit_column_count_q[index] <= 3'd0;
+                end
                 host_commit_area_q <= host_commit_lift_area;
                 host_commit_fail_q[AJK_OSD_CERR_LIFT] <= host_commit_lift_bad;
                 host_commit_fail_q[AJK_OSD_CERR_SHAPE] <= host_commit_shape_bad;
@@ -284,12 +294,12 @@ module ajk_osd_host_commit #(
     end
 
     // ROW STEPS AND COLUMN BASES
-    wire [12*8-1:0] host_commit_row_step;
+    wire [LIFT*8-1:0] host_commit_row_step;
     wire [BLOCK_COLS*9-1:0] host_commit_col_start;
 
     genvar step;
     generate
-        for (step = 0; step < 12; step = step + 1) begin : g_row_step
+        for (step = 0; step < LIFT; step = step + 1) begin : g_row_step
             localparam [7:0] FACTOR = step;
             assign host_commit_row_step[step*8+:8] = {4'd0, host_regs_lift_m} * FACTOR;
         end
@@ -300,8 +310,7 @@ module ajk_osd_host_commit #(
     endgenerate
 
     // DERIVED CONFIGURATION
-    // Values are written during the walk. Commit runs only while the block is disabled and
-    // idle, and no unit reads them then.
+    wire host_commit_write = host_commit_derive_q;
     integer entry;
 
     always @(posedge clk or negedge rst_n) begin
@@ -318,14 +327,14 @@ module ajk_osd_host_commit #(
             cfg_lambda      <= 5'd0;
             cfg_cost        <= {(8 * 8) {1'b0}};
             cfg_col_base    <= {(8 * 9) {1'b0}};
-            cfg_row_step    <= {(12 * 8) {1'b0}};
+            cfg_row_step    <= {(LIFT * 8) {1'b0}};
             cfg_clist_valid <= {ENTRIES{1'b0}};
             cfg_clist_base  <= {(ENTRIES * 8) {1'b0}};
             cfg_clist_xexp  <= {(ENTRIES * 4) {1'b0}};
             cfg_clist_yexp  <= {(ENTRIES * 4) {1'b0}};
         end else begin
             // copies
-            if (host_commit_start) begin
+            if (host_commit_write && (host_commit_state_q == CMT_GEOMETRY)) begin
                 cfg_lift_l      <= host_regs_lift_l;
                 cfg_lift_m      <= host_regs_lift_m;
                 cfg_force       <= host_regs_force;
@@ -339,10 +348,10 @@ module ajk_osd_host_commit #(
             end
 
             // sizes
-            if (host_commit_state_q == CMT_SIZE) begin
+            if (host_commit_write && (host_commit_state_q == CMT_SIZE)) begin
                 cfg_rows <= host_commit_row_total[7:0];
                 cfg_cols <= host_commit_col_total[8:0];
-                for (entry = 0; entry < 12; entry = entry + 1) begin
+                for (entry = 0; entry < LIFT; entry = entry + 1) begin
                     cfg_row_step[entry*8+:8] <= host_commit_row_step[entry*8+:8];
                 end
                 for (entry = 0; entry < BLOCK_COLS; entry = entry + 1) begin
@@ -351,7 +360,7 @@ module ajk_osd_host_commit #(
             end
 
             // beat counts, ceil(x / 64) and ceil(x / 4) from the bit fields
-            if (host_commit_state_q == CMT_DERIVE) begin
+            if (host_commit_write && (host_commit_state_q == CMT_DERIVE)) begin
                 cfg_synd_beats <= cfg_rows[7:6] + {1'b0, (cfg_rows[5:0] != 6'd0)};
                 cfg_soft_beats <= cfg_cols[8:2] + {6'd0, (cfg_cols[1:0] != 2'd0)};
                 cfg_corr_beats <= cfg_cols[8:6] + {2'd0, (cfg_cols[5:0] != 6'd0)};
@@ -362,7 +371,7 @@ module ajk_osd_host_commit #(
 
             // check lists in order of block row, then slot
             for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-                if (host_commit_slot_append && ({host_commit_check_bcol_q, host_commit_slot_entry[1:0]} == entry[4:0])) begin
+                if (host_commit_write && host_commit_slot_append && ({host_commit_check_bcol_q, host_commit_slot_entry[1:0]} == entry[4:0])) begin
                     cfg_clist_valid[entry]     <= 1'b1;
                     cfg_clist_base[entry*8+:8] <= host_commit_row_base_q[host_commit_check_row_q];
                     cfg_clist_xexp[entry*4+:4] <= host_commit_check_x_q;
