@@ -605,7 +605,9 @@ Signals between the units
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Configuration from the host is registered at commit and static while the
-block is enabled or not idle. Column q of block column c at position (i, j)
+block is enabled or not idle. A failed commit changes none of the ``cfg_``
+values, which keep those of the last successful commit (all 0 after reset).
+Column q of block column c at position (i, j)
 is c·l·m + i·m + j, and it meets check R·l·m + ((i − a) mod l)·m +
 ((j − b) mod m) for every entry (R, a, b) of the check list of c.
 
@@ -794,6 +796,7 @@ signal                   width  meaning
 The host takes ``ENABLE``'s gate of a soft record and of a syndrome packet
 from ``host_fifo_count`` and ``seq_rec_waiting``, and idle from its own
 inputs, ``order_rec_count`` and ``seq_busy``. For idle, a record counts as
-partly received until the cycle after its ``host_soft_done``. The host takes a result's length from
-``cfg_corr_beats`` as it was in the last cycle before ``out_res_valid`` rose,
-because a commit can run while a result waits in the output unit.
+partly received until the cycle after its ``host_soft_done``. The host takes
+a result's length from ``cfg_corr_beats`` as it was in the last cycle before
+``out_res_valid`` rose, because a commit can run while a result waits in the
+output unit.
