@@ -235,6 +235,7 @@ module ajk_osd_host #(
         .cfg_enable           (cfg_enable),
         .cfg_rows             (cfg_rows),
         .cfg_synd_beats       (cfg_synd_beats),
+        .seq_rec_waiting      (seq_rec_waiting),
         .host_fifo_count      (host_fifo_count),
         .host_fifo_tag        (host_fifo_tag),
         .host_fifo_error      (host_fifo_error),

@@ -18,6 +18,9 @@ module ajk_osd_host_synd #(
     input wire [7:0] cfg_rows,
     input wire [1:0] cfg_synd_beats,
 
+    // FLOW CONTROL
+    input wire [1:0] seq_rec_waiting,
+
     // FIFO
     output wire [         2:0] host_fifo_count,
     output wire [     4*8-1:0] host_fifo_tag,
@@ -45,9 +48,12 @@ module ajk_osd_host_synd #(
     reg [1:0] host_synd_error_q[0:DEPTH-1];
     reg [MAX_ROWS-1:0] host_synd_bits_q[0:DEPTH-1];
 
-    // The first beat needs room for one more packet. A packet once started is taken
-    // through its last beat, because its entry is already reserved.
-    wire host_synd_ready = host_synd_receiving_q || (cfg_enable && (host_synd_count_q < COUNT_FULL));
+    // The first beat needs room for one more packet, and ENABLE unless a soft record
+    // already waits for it. A packet once started is taken through its last beat,
+    // because its entry is already reserved.
+    wire host_synd_completes_job = ({1'b0, seq_rec_waiting} > host_synd_count_q);
+    wire host_synd_ready = host_synd_receiving_q ||
+        ((cfg_enable || host_synd_completes_job) && (host_synd_count_q < COUNT_FULL));
     wire host_synd_accept = s_axis_synd_tvalid && host_synd_ready;
     wire host_synd_first = host_synd_accept && !host_synd_receiving_q;
     wire host_synd_push = host_synd_accept && s_axis_synd_tlast;

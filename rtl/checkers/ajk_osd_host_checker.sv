@@ -457,8 +457,9 @@ module ajk_osd_host_checker #(
     // SYNDROME INPUT AND FIFO
     a_synd_start_rule :
     assert property (@(posedge clk) disable iff (!rst_n)
-        synd_fire && !host_synd_receiving |-> cfg_enable && host_fifo_count < 3'd4)
-    else $error("osd host: syndrome packet started while disabled or with four held");
+        synd_fire && !host_synd_receiving |->
+            (cfg_enable || {1'b0, seq_rec_waiting} > host_fifo_count) && host_fifo_count < 3'd4)
+    else $error("osd host: syndrome packet started against the enable rule or with four held");
 
     a_synd_through_tlast :
     assert property (@(posedge clk) disable iff (!rst_n) host_synd_receiving |-> s_axis_synd_tready)
