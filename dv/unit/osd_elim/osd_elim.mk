@@ -4,16 +4,11 @@ OSD_ELIM_DIR   := dv/unit/osd_elim
 OSD_ELIM_BUILD := $(BUILD)/osd_elim
 
 # Runs as name:seed:MAX_ROWS. The random_state runs also start every register of the chain at
-# random. The early_rows_change run changes cfg_rows a few cycles after a job has left, before
+# random. The early_rows_change runs change cfg_rows a few cycles after a job has left, before
 # its beats have gone past the last stage.
 OSD_ELIM_RUNS := full:1:144 reduced:2:16 random_state_reduced:3:16 random_state_full:4:144 \
-                 early_rows_change:5:16
-OSD_ELIM_ARGS_early_rows_change := +early_rows_change
-
-# Known issues, each with its reason. A known run that fails is listed and does not fail the target.
-# early_rows_change: beats of the last job leave the chain again when cfg_rows grows before they
-# have passed the last stage.
-OSD_ELIM_KNOWN := early_rows_change
+                 early_rows_change:5:16 early_rows_change_full:6:144
+OSD_ELIM_EARLY_ARGS := +early_rows_change
 
 OSD_ELIM_SIM = $(SIM) -f $(OSD_ELIM_DIR)/osd_elim.f --top tb_osd_elim
 
@@ -28,22 +23,15 @@ test-osd-elim:
 	  name=$${run%%:*}; rest=$${run#*:}; seed=$${rest%%:*}; rows=$${rest##*:}; \
 	  log=$(OSD_ELIM_BUILD)/$$name.log; extra=""; \
 	  case $$name in random_state*) extra="$(call SIM_RANDOM_STATE,$$seed,ajk_osd_elim)";; esac; \
-	  case $$name in early_rows_change) extra="$(OSD_ELIM_ARGS_early_rows_change)";; esac; \
+	  case $$name in early_rows_change*) extra="$(OSD_ELIM_EARLY_ARGS)";; esac; \
 	  $(OSD_ELIM_SIM) --seed $$seed +seed=$$seed $(call SIM_PARAM,MAX_ROWS=$$rows) $$extra > $$log 2>&1; \
 	  status=$$?; \
 	  run_passed=$$(grep -c '^PASS ' $$log); run_failed=$$(grep -c '^FAIL ' $$log); \
-	  if [ $$status -ne 0 ] || ! grep -q '^[0-9]* passed, [0-9]* failed$$' $$log; then \
-	    run_failed=$$((run_failed + 1)); \
-	  fi; \
-	  if echo " $(OSD_ELIM_KNOWN) " | grep -q " $$name "; then \
-	    if [ $$run_failed -eq 0 ]; then echo "known issue passes: $$name"; \
-	    else echo "KNOWN ISSUE $$name: $$(grep -h -m1 '^FAIL ' $$log) ($$log)"; fi; \
-	    continue; \
-	  fi; \
 	  passed=$$((passed + run_passed)); failed=$$((failed + run_failed)); \
 	  grep -h '^FAIL ' $$log | sed "s/^/$$name: /"; \
 	  if [ $$status -ne 0 ] || ! grep -q '^[0-9]* passed, [0-9]* failed$$' $$log; then \
 	    echo "$$name: run ended with status $$status or without its summary, see $$log"; \
+	    failed=$$((failed + 1)); \
 	  fi; \
 	done; \
 	echo "osd_elim: $$passed passed, $$failed failed"; \
