@@ -696,6 +696,14 @@ The issue runs ``cfg_cols`` + 1 beats in consecutive cycles. The sequencer
 releases the record of a decode job in the cycle of its syndrome beat, which
 it sees on ``order_issue_valid`` and ``order_issue_synd``.
 
+A record's ranks are final, and ``order_rec_valid`` rises, three cycles after
+``host_soft_done``. The first issue beat follows ``seq_rec_issue`` by three
+cycles. With the core free, the sequencer pops the paired packet in the first
+cycle in which ``order_rec_valid`` is 1 and the FIFO holds a packet, and
+offers the job's command two cycles later. Only a job that may be bypassed
+(``MODE.FORCE`` 0 and no length error) also waits for ``colgen_hx_busy`` to
+be 0 before its command.
+
 Column generator.
 
 =======================  =====  ======================================================
