@@ -335,13 +335,15 @@ soft stream, so that it sits behind the decoder:
   record).
 - Both blocks should share their reset. A reset of one alone costs error
   results for the jobs in flight (see Pairing), and later jobs pair again.
-  This holds only if the broadcaster starts no packet while either block is
-  in reset, and drops the rest of a packet in progress for the block in
-  reset while the other block still gets all of it. The decoder loses at
-  most three jobs to its reset. A packet given to the post-processor alone
-  during that reset would be a fourth packet without a soft record, and four
-  such packets fill the syndrome FIFO, so that no later packet, and so no
-  record that would retire them, can reach either block.
+  This holds only if the broadcaster gives the post-processor the first
+  beat of a packet after the decoder has taken it, starts no packet while
+  either block is in reset, and drops the rest of a packet in progress for
+  a block in reset while the other block still gets all of it. The decoder
+  then loses at most three jobs to its reset. A packet that the
+  post-processor took ahead of the decoder, or alone, could be a fourth
+  packet without a soft record, and four such packets fill the syndrome
+  FIFO, so that no later packet, and so no record that would retire them,
+  can reach either block.
 
 The algorithm, to the bit, is in the algorithm notes (Post-processor).
 

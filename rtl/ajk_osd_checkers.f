@@ -7,3 +7,4 @@ rtl/checkers/ajk_osd_order_checker.sv
 rtl/checkers/ajk_osd_host_checker.sv
 rtl/checkers/ajk_osd_sweep_checker.sv
 rtl/checkers/ajk_osd_out_checker.sv
+rtl/checkers/ajk_osd_top_props.sv

@@ -249,8 +249,8 @@ module ajk_osd_top_checker #(
     end
 
     // NO READY OR VALID IN RESET
-    f_quiet_in_reset :
-    assert property (@(posedge clk) live || !(s_axil_awready || s_axil_wready || s_axil_bvalid ||
+    a_quiet_in_reset :
+    assert property (@(posedge clk) !live |-> !(s_axil_awready || s_axil_wready || s_axil_bvalid ||
                                               s_axil_arready || s_axil_rvalid || s_axis_synd_tready ||
                                               s_axis_soft_tready || m_axis_res_tvalid))
     else $error("osd: a ready or valid output is high while the logic is in reset");
@@ -308,20 +308,20 @@ module ajk_osd_top_checker #(
     assert property (@(posedge clk) disable iff (!live) s_axil_rvalid && s_axil_rresp == 2'd2 |-> s_axil_rdata == 32'd0)
     else $error("osd: a read answered SLVERR with data 0x%08x", s_axil_rdata);
 
-    f_write_response_once :
-    assert property (@(posedge clk) disable iff (!live) !s_axil_bvalid || write_open)
+    a_write_response_once :
+    assert property (@(posedge clk) disable iff (!live) s_axil_bvalid |-> write_open)
     else $error("osd: write response without a write");
 
-    f_write_one_at_a_time :
-    assert property (@(posedge clk) disable iff (!live) !((aw_fire || w_fire) && write_open))
+    a_write_one_at_a_time :
+    assert property (@(posedge clk) disable iff (!live) write_open |-> !(aw_fire || w_fire))
     else $error("osd: a second write taken before the first was answered");
 
-    f_read_response_once :
-    assert property (@(posedge clk) disable iff (!live) !s_axil_rvalid || read_open)
+    a_read_response_once :
+    assert property (@(posedge clk) disable iff (!live) s_axil_rvalid |-> read_open)
     else $error("osd: read response without a read");
 
-    f_read_one_at_a_time :
-    assert property (@(posedge clk) disable iff (!live) !(ar_fire && read_open))
+    a_read_one_at_a_time :
+    assert property (@(posedge clk) disable iff (!live) read_open |-> !ar_fire)
     else $error("osd: a second read taken before the first was answered");
 
     // AXI4-LITE, MASTER SIDE
@@ -449,19 +449,19 @@ module ajk_osd_top_checker #(
             res_cost
         );
 
-    f_solved_exact :
-    assert property (@(posedge clk) disable iff (!live) !(res_status && res_decoded) || (res_solved == (res_resid == '0)))
+    a_solved_exact :
+    assert property (@(posedge clk) disable iff (!live) res_status && res_decoded |-> res_solved == (res_resid == '0))
     else $error("osd: solved %0b with residual %0d", res_solved, res_resid);
 
     // A result of elimination agrees with its chain pass.
-    f_chain_before_result :
-    assert property (@(posedge clk) disable iff (!live) !(res_status && res_decoded) || chain_count != '0)
+    a_chain_before_result :
+    assert property (@(posedge clk) disable iff (!live) res_status && res_decoded |-> chain_count != '0)
     else $error("osd: elimination result with no chain pass behind it");
 
-    f_solved_chain :
+    a_solved_chain :
     assert property (@(posedge clk) disable iff (!live)
-                     !(res_status && res_decoded && chain_count != '0) ||
-                     (res_solved == (chain_weight[chain_head] == '0)))
+                     res_status && res_decoded && chain_count != '0 |->
+                     res_solved == (chain_weight[chain_head] == '0))
     else $error("osd: solved %0b, chain residual weight %0d", res_solved, chain_weight[chain_head]);
 
     a_residual_chain :
@@ -482,22 +482,22 @@ module ajk_osd_top_checker #(
     else $error("osd: more than %0d chain passes without their results", CHAIN_DEPTH);
 
     // ONE RESULT PER PACKET, IN ORDER, WITH ITS TAG
-    f_result_has_packet :
-    assert property (@(posedge clk) disable iff (!live) !synd_take || synd_count != '0)
+    a_result_has_packet :
+    assert property (@(posedge clk) disable iff (!live) synd_take |-> synd_count != '0)
     else $error("osd: result 0x%02x with no syndrome packet waiting", res_tag);
 
-    f_result_in_order :
+    a_result_in_order :
     assert property (@(posedge clk) disable iff (!live)
-                     !(synd_take && synd_count != '0) || res_tag == synd_tags[synd_head])
+                     synd_take && synd_count != '0 |-> res_tag == synd_tags[synd_head])
     else $error("osd: result tag 0x%02x, oldest packet 0x%02x", res_tag, synd_tags[synd_head]);
 
-    f_result_has_record :
-    assert property (@(posedge clk) disable iff (!live) !soft_take || soft_count != '0)
+    a_result_has_record :
+    assert property (@(posedge clk) disable iff (!live) soft_take |-> soft_count != '0)
     else $error("osd: result 0x%02x (error %0d) with no soft record waiting", res_tag, res_error);
 
-    f_record_in_order :
+    a_record_in_order :
     assert property (@(posedge clk) disable iff (!live)
-                     !(soft_take && soft_count != '0) || res_tag == soft_tags[soft_head])
+                     soft_take && soft_count != '0 |-> res_tag == soft_tags[soft_head])
     else $error("osd: result tag 0x%02x, oldest record 0x%02x", res_tag, soft_tags[soft_head]);
 
     a_queues_bounded :
@@ -506,21 +506,21 @@ module ajk_osd_top_checker #(
     else $error("osd: %0d packets and %0d records without results", synd_count, soft_count);
 
     // SYNDROME FIFO
-    f_fifo_count :
+    a_fifo_count :
     assert property (@(posedge clk) disable iff (!live) host_fifo_count <= 3'(AJK_OSD_FIFO_DEPTH))
     else $error("osd: syndrome FIFO count %0d", host_fifo_count);
 
-    f_fifo_held :
+    a_fifo_held :
     assert property (@(posedge clk) disable iff (!live) fifo_held <= COUNT_W'(AJK_OSD_FIFO_DEPTH))
     else $error("osd: %0d complete packets taken and not popped", fifo_held);
 
-    f_first_beat_room :
+    a_first_beat_room :
     assert property (@(posedge clk) disable iff (!live)
-                     !(synd_fire && !synd_open) || fifo_held < COUNT_W'(AJK_OSD_FIFO_DEPTH))
+                     synd_fire && !synd_open |-> fifo_held < COUNT_W'(AJK_OSD_FIFO_DEPTH))
     else $error("osd: first syndrome beat taken with four packets held");
 
-    f_pop_held :
-    assert property (@(posedge clk) disable iff (!live) !seq_fifo_pop || (host_fifo_count != 3'd0 && fifo_held != '0))
+    a_pop_held :
+    assert property (@(posedge clk) disable iff (!live) seq_fifo_pop |-> host_fifo_count != 3'd0 && fifo_held != '0)
     else $error("osd: FIFO popped while empty");
 
     c_fifo_full :
@@ -536,11 +536,11 @@ module ajk_osd_top_checker #(
     cover property (@(posedge clk) disable iff (!live) res_status && res_decoded && !res_solved);
 
     // CHAIN AT ITS PORTS
-    f_chain_zero_exit :
-    assert property (@(posedge clk) disable iff (!live) !(elim_out_valid && !elim_out_synd) || elim_out_vec == '0)
+    a_chain_zero_exit :
+    assert property (@(posedge clk) disable iff (!live) elim_out_valid && !elim_out_synd |-> elim_out_vec == '0)
     else $error("osd: a column left the chain with a nonzero vector");
 
-    f_chain_stages_in_order :
+    a_chain_stages_in_order :
     assert property (@(posedge clk) disable iff (!live)
                      ((elim_stage_valid + 1'b1) & elim_stage_valid) == '0 &&
                      weight_of(

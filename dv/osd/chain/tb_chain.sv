@@ -189,11 +189,13 @@ module tb_chain;
   );
 
   // BROADCASTER
-  // Each output takes the current beat once. When a block enters reset in the
-  // middle of a packet, the rest of that packet is dropped for it and the
-  // other block still gets all of it. No packet starts while either block is
-  // in reset, so the post-processor never gets a packet that the decoder
-  // missed whole.
+  // Each output takes the current beat once. The post-processor gets the
+  // first beat of a packet only after the decoder has taken it. When a block
+  // enters reset in the middle of a packet, the rest of that packet is
+  // dropped for it and the other block still gets all of it, and no packet
+  // starts while either block is in reset. So the decoder loses at most three
+  // jobs whose packets the post-processor holds, and its FIFO keeps room for
+  // the packet whose record retires them.
   logic [1:0] bc_taken;  // the output has taken the current beat
   logic [1:0] bc_drop;  // the output drops the rest of the current packet
   logic       bc_in_packet;  // a beat of the current packet has left the source
@@ -210,7 +212,8 @@ module tb_chain;
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      bc_valid[k] = src.tvalid && !bc_hold && !bc_taken[k] && !bc_drop[k] && !bc_sink_reset[k];
+      bc_valid[k] = src.tvalid && !bc_hold && !bc_taken[k] && !bc_drop[k] && !bc_sink_reset[k] &&
+          (k == 0 || bc_in_packet || bc_taken[0] || bc_drop[0]);
       bc_done[k] = !bc_hold && (bc_taken[k] || bc_drop[k] || bc_sink_reset[k] || (bc_valid[k] && bc_ready[k]));
     end
   end

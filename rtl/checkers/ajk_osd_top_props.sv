@@ -1,0 +1,329 @@
+// Result order, FIFO bound and chain invariants of the post-processor, for proof and simulation.
+
+module ajk_osd_top_props #(
+    parameter integer MAX_ROWS = 144,
+    parameter integer FORMAL   = 0
+) (
+    input wire                clk,
+    input wire                rst_n,
+    input wire                s_axil_awvalid,
+    input wire                s_axil_awready,
+    input wire                s_axil_wvalid,
+    input wire                s_axil_wready,
+    input wire                s_axil_bvalid,
+    input wire                s_axil_bready,
+    input wire                s_axil_arvalid,
+    input wire                s_axil_arready,
+    input wire                s_axil_rvalid,
+    input wire                s_axil_rready,
+    input wire                s_axis_synd_tvalid,
+    input wire                s_axis_synd_tready,
+    input wire [         7:0] s_axis_synd_tuser,
+    input wire                s_axis_synd_tlast,
+    input wire                s_axis_soft_tvalid,
+    input wire                s_axis_soft_tready,
+    input wire [         7:0] s_axis_soft_tuser,
+    input wire                s_axis_soft_tlast,
+    input wire                m_axis_res_tvalid,
+    input wire                m_axis_res_tready,
+    input wire [        63:0] m_axis_res_tdata,
+    input wire                m_axis_res_tlast,
+    input wire [         2:0] host_fifo_count,
+    input wire                seq_fifo_pop,
+    input wire                elim_out_valid,
+    input wire                elim_out_synd,
+    input wire [MAX_ROWS-1:0] elim_out_vec,
+    input wire [MAX_ROWS-1:0] elim_stage_valid,
+    input wire [         7:0] elim_rank
+);
+
+    `include "ajk_osd_defs.vh"
+
+    localparam integer QUEUE_DEPTH = 8;  // jobs between the inputs and the result port
+    localparam integer QUEUE_W = 3;
+    localparam integer COUNT_W = 4;
+    localparam integer CHAIN_DEPTH = 4;  // chain passes whose result has not left
+    localparam integer CHAIN_W = 2;
+    localparam integer CHAIN_COUNT_W = 3;
+
+    // RESET
+    // The logic leaves reset on the second rising edge after rst_n rises.
+    reg  [1:0] release_q;
+    wire       live = release_q[1];
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) release_q <= 2'b00;
+        else release_q <= {release_q[0], 1'b1};
+    end
+
+    generate
+        if (FORMAL != 0) begin : g_init
+            reg init_q = 1'b1;
+
+            always @(posedge clk) init_q <= 1'b0;
+
+            always @(*) begin
+                if (init_q) assume (!rst_n);
+            end
+        end
+    endgenerate
+
+    // HANDSHAKES AND OPEN TRANSFERS
+    wire aw_fire = s_axil_awvalid && s_axil_awready;
+    wire w_fire = s_axil_wvalid && s_axil_wready;
+    wire b_fire = s_axil_bvalid && s_axil_bready;
+    wire ar_fire = s_axil_arvalid && s_axil_arready;
+    wire r_fire = s_axil_rvalid && s_axil_rready;
+    wire synd_fire = s_axis_synd_tvalid && s_axis_synd_tready;
+    wire soft_fire = s_axis_soft_tvalid && s_axis_soft_tready;
+    wire res_fire = m_axis_res_tvalid && m_axis_res_tready;
+
+    reg  write_open_q;
+    reg  read_open_q;
+    reg  synd_open_q;
+    reg  soft_open_q;
+    reg  res_open_q;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            write_open_q <= 1'b0;
+            read_open_q  <= 1'b0;
+            synd_open_q  <= 1'b0;
+            soft_open_q  <= 1'b0;
+            res_open_q   <= 1'b0;
+        end else if (!live) begin
+            write_open_q <= 1'b0;
+            read_open_q  <= 1'b0;
+            synd_open_q  <= 1'b0;
+            soft_open_q  <= 1'b0;
+            res_open_q   <= 1'b0;
+        end else begin
+            if (aw_fire) write_open_q <= 1'b1;
+            else if (b_fire) write_open_q <= 1'b0;
+            if (ar_fire) read_open_q <= 1'b1;
+            else if (r_fire) read_open_q <= 1'b0;
+            if (synd_fire) synd_open_q <= !s_axis_synd_tlast;
+            if (soft_fire) soft_open_q <= !s_axis_soft_tlast;
+            if (res_fire) res_open_q <= !m_axis_res_tlast;
+        end
+    end
+
+    // STATUS BEAT
+    wire res_status = res_fire && !res_open_q;
+    wire [AJK_OSD_TAG_W-1:0] res_tag = m_axis_res_tdata[AJK_OSD_RES_TAG_LSB+:AJK_OSD_TAG_W];
+    wire [AJK_OSD_ERR_W-1:0] res_error = m_axis_res_tdata[AJK_OSD_RES_ERR_LSB+:AJK_OSD_ERR_W];
+    wire res_solved = m_axis_res_tdata[AJK_OSD_RES_SOLVED];
+    wire [AJK_OSD_RESID_W-1:0] res_resid = m_axis_res_tdata[AJK_OSD_RES_RESID_LSB+:AJK_OSD_RESID_W];
+    wire res_decoded = m_axis_res_tdata[AJK_OSD_RES_OSD] && res_error == AJK_OSD_JOB_OK;
+    wire synd_take = res_status && res_error != AJK_OSD_JOB_UNPAIRED_SOFT;
+    wire soft_take = res_status && res_error != AJK_OSD_JOB_UNPAIRED_SYND;
+
+    // TAG QUEUES
+    // Tags of the packets and records taken since reset whose result has not
+    // begun. A result takes the oldest entry of each queue its code names.
+    reg [AJK_OSD_TAG_W-1:0] synd_first_tag_q;
+    reg [AJK_OSD_TAG_W-1:0] soft_first_tag_q;
+    reg [AJK_OSD_TAG_W-1:0] synd_tag_q[0:QUEUE_DEPTH-1];
+    reg [AJK_OSD_TAG_W-1:0] soft_tag_q[0:QUEUE_DEPTH-1];
+    reg [QUEUE_W-1:0] synd_head_q;
+    reg [QUEUE_W-1:0] soft_head_q;
+    reg [COUNT_W-1:0] synd_count_q;
+    reg [COUNT_W-1:0] soft_count_q;
+    reg [COUNT_W-1:0] fifo_held_q;  // complete packets taken and not popped
+
+    wire [AJK_OSD_TAG_W-1:0] synd_tag_now = synd_open_q ? synd_first_tag_q : s_axis_synd_tuser;
+    wire [AJK_OSD_TAG_W-1:0] soft_tag_now = soft_open_q ? soft_first_tag_q : s_axis_soft_tuser;
+    wire synd_end = synd_fire && s_axis_synd_tlast;
+    wire soft_end = soft_fire && s_axis_soft_tlast;
+    wire [QUEUE_W-1:0] synd_tail = synd_head_q + synd_count_q[QUEUE_W-1:0];
+    wire [QUEUE_W-1:0] soft_tail = soft_head_q + soft_count_q[QUEUE_W-1:0];
+
+    wire [AJK_OSD_TAG_W-1:0] synd_oldest = synd_tag_q[synd_head_q];
+    wire [AJK_OSD_TAG_W-1:0] soft_oldest = soft_tag_q[soft_head_q];
+
+    always @(posedge clk) begin
+        if (synd_fire && !synd_open_q) synd_first_tag_q <= s_axis_synd_tuser;
+        if (soft_fire && !soft_open_q) soft_first_tag_q <= s_axis_soft_tuser;
+        if (synd_end) synd_tag_q[synd_tail] <= synd_tag_now;
+        if (soft_end) soft_tag_q[soft_tail] <= soft_tag_now;
+    end
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            synd_head_q  <= {QUEUE_W{1'b0}};
+            soft_head_q  <= {QUEUE_W{1'b0}};
+            synd_count_q <= {COUNT_W{1'b0}};
+            soft_count_q <= {COUNT_W{1'b0}};
+            fifo_held_q  <= {COUNT_W{1'b0}};
+        end else if (!live) begin
+            synd_head_q  <= {QUEUE_W{1'b0}};
+            soft_head_q  <= {QUEUE_W{1'b0}};
+            synd_count_q <= {COUNT_W{1'b0}};
+            soft_count_q <= {COUNT_W{1'b0}};
+            fifo_held_q  <= {COUNT_W{1'b0}};
+        end else begin
+            if (synd_take) synd_head_q <= synd_head_q + 1'b1;
+            if (soft_take) soft_head_q <= soft_head_q + 1'b1;
+            synd_count_q <= synd_count_q + {{(COUNT_W - 1) {1'b0}}, synd_end} - {{(COUNT_W - 1) {1'b0}}, synd_take};
+            soft_count_q <= soft_count_q + {{(COUNT_W - 1) {1'b0}}, soft_end} - {{(COUNT_W - 1) {1'b0}}, soft_take};
+            fifo_held_q  <= fifo_held_q + {{(COUNT_W - 1) {1'b0}}, synd_end} - {{(COUNT_W - 1) {1'b0}}, seq_fifo_pop};
+        end
+    end
+
+    // CHAIN RESIDUALS
+    // Every candidate has the syndrome of e0, so a result of elimination is
+    // solved exactly when its chain pass left a zero residual.
+    reg                      chain_zero_q                                           [0:CHAIN_DEPTH-1];
+    reg  [      CHAIN_W-1:0] chain_head_q;
+    reg  [CHAIN_COUNT_W-1:0] chain_count_q;
+
+    wire                     chain_end = elim_out_valid && elim_out_synd;
+    wire                     chain_take = res_status && res_decoded;
+    wire [      CHAIN_W-1:0] chain_tail = chain_head_q + chain_count_q[CHAIN_W-1:0];
+
+    wire                     chain_oldest_zero = chain_zero_q[chain_head_q];
+
+    always @(posedge clk) begin
+        if (chain_end) chain_zero_q[chain_tail] <= (elim_out_vec == {MAX_ROWS{1'b0}});
+    end
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            chain_head_q  <= {CHAIN_W{1'b0}};
+            chain_count_q <= {CHAIN_COUNT_W{1'b0}};
+        end else if (!live) begin
+            chain_head_q  <= {CHAIN_W{1'b0}};
+            chain_count_q <= {CHAIN_COUNT_W{1'b0}};
+        end else begin
+            if (chain_take) chain_head_q <= chain_head_q + 1'b1;
+            chain_count_q <= chain_count_q + {{(CHAIN_COUNT_W - 1) {1'b0}}, chain_end} -
+                {{(CHAIN_COUNT_W - 1) {1'b0}}, chain_take};
+        end
+    end
+
+    // Stages fill in order: a thermometer code of the rank's length
+    reg [MAX_ROWS-1:0] rank_mask;
+    integer stage;
+
+    always @(*) begin
+        for (stage = 0; stage < MAX_ROWS; stage = stage + 1) begin
+            rank_mask[stage] = (stage < elim_rank);
+        end
+    end
+
+    // NO READY OR VALID IN RESET
+    osd_top_reset_quiet :
+    assert property (@(posedge clk) live || !(s_axil_awready || s_axil_wready || s_axil_bvalid ||
+                                              s_axil_arready || s_axil_rvalid || s_axis_synd_tready ||
+                                              s_axis_soft_tready || m_axis_res_tvalid));
+
+    // ONE RESPONSE PER ACCESS
+    osd_top_write_response_once :
+    assert property (@(posedge clk) disable iff (!live) !s_axil_bvalid || write_open_q);
+
+    osd_top_write_one_at_a_time :
+    assert property (@(posedge clk) disable iff (!live) !((aw_fire || w_fire) && write_open_q));
+
+    osd_top_read_response_once :
+    assert property (@(posedge clk) disable iff (!live) !s_axil_rvalid || read_open_q);
+
+    osd_top_read_one_at_a_time :
+    assert property (@(posedge clk) disable iff (!live) !(ar_fire && read_open_q));
+
+    // ONE RESULT PER PACKET, IN ORDER, WITH ITS TAG
+    osd_top_result_has_packet :
+    assert property (@(posedge clk) disable iff (!live) !synd_take || synd_count_q != {COUNT_W{1'b0}});
+
+    osd_top_result_in_order :
+    assert property (@(posedge clk) disable iff (!live)
+                     !(synd_take && synd_count_q != {COUNT_W{1'b0}}) || res_tag == synd_oldest);
+
+    osd_top_result_has_record :
+    assert property (@(posedge clk) disable iff (!live) !soft_take || soft_count_q != {COUNT_W{1'b0}});
+
+    osd_top_record_in_order :
+    assert property (@(posedge clk) disable iff (!live)
+                     !(soft_take && soft_count_q != {COUNT_W{1'b0}}) || res_tag == soft_oldest);
+
+    osd_top_queues_bounded :
+    assert property (@(posedge clk) disable iff (!live)
+                     synd_count_q < QUEUE_DEPTH[COUNT_W-1:0] && soft_count_q < QUEUE_DEPTH[COUNT_W-1:0]);
+
+    // SOLVED AND THE CHAIN'S RESIDUAL
+    osd_top_solved_exact :
+    assert property (@(posedge clk) disable iff (!live)
+                     !(res_status && res_decoded) || (res_solved == (res_resid == {AJK_OSD_RESID_W{1'b0}})));
+
+    osd_top_chain_before_result :
+    assert property (@(posedge clk) disable iff (!live)
+                     !(res_status && res_decoded) || chain_count_q != {CHAIN_COUNT_W{1'b0}});
+
+    osd_top_solved_chain :
+    assert property (@(posedge clk) disable iff (!live)
+                     !(res_status && res_decoded && chain_count_q != {CHAIN_COUNT_W{1'b0}}) ||
+                     res_solved == chain_oldest_zero);
+
+    osd_top_chain_bounded :
+    assert property (@(posedge clk) disable iff (!live)
+                     !(chain_end && chain_count_q == CHAIN_DEPTH[CHAIN_COUNT_W-1:0]));
+
+    // SYNDROME FIFO
+    osd_top_fifo_count :
+    assert property (@(posedge clk) disable iff (!live) host_fifo_count <= AJK_OSD_FIFO_DEPTH[2:0]);
+
+    osd_top_fifo_held :
+    assert property (@(posedge clk) disable iff (!live) fifo_held_q <= AJK_OSD_FIFO_DEPTH[COUNT_W-1:0]);
+
+    osd_top_first_beat_room :
+    assert property (@(posedge clk) disable iff (!live)
+                     !(synd_fire && !synd_open_q) || fifo_held_q < AJK_OSD_FIFO_DEPTH[COUNT_W-1:0]);
+
+    osd_top_pop_held :
+    assert property (@(posedge clk) disable iff (!live)
+                     !seq_fifo_pop || (host_fifo_count != 3'd0 && fifo_held_q != {COUNT_W{1'b0}}));
+
+    // CHAIN
+    osd_top_chain_zero_exit :
+    assert property (@(posedge clk) disable iff (!live)
+                     !(elim_out_valid && !elim_out_synd) || elim_out_vec == {MAX_ROWS{1'b0}});
+
+    osd_top_chain_stages_in_order :
+    assert property (@(posedge clk) disable iff (!live) elim_stage_valid == rank_mask);
+
+endmodule
+
+bind ajk_osd_top ajk_osd_top_props #(
+    .MAX_ROWS(MAX_ROWS)
+) u_ajk_osd_top_props (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_axil_awvalid    (s_axil_awvalid),
+    .s_axil_awready    (s_axil_awready),
+    .s_axil_wvalid     (s_axil_wvalid),
+    .s_axil_wready     (s_axil_wready),
+    .s_axil_bvalid     (s_axil_bvalid),
+    .s_axil_bready     (s_axil_bready),
+    .s_axil_arvalid    (s_axil_arvalid),
+    .s_axil_arready    (s_axil_arready),
+    .s_axil_rvalid     (s_axil_rvalid),
+    .s_axil_rready     (s_axil_rready),
+    .s_axis_synd_tvalid(s_axis_synd_tvalid),
+    .s_axis_synd_tready(s_axis_synd_tready),
+    .s_axis_synd_tuser (s_axis_synd_tuser),
+    .s_axis_synd_tlast (s_axis_synd_tlast),
+    .s_axis_soft_tvalid(s_axis_soft_tvalid),
+    .s_axis_soft_tready(s_axis_soft_tready),
+    .s_axis_soft_tuser (s_axis_soft_tuser),
+    .s_axis_soft_tlast (s_axis_soft_tlast),
+    .m_axis_res_tvalid (m_axis_res_tvalid),
+    .m_axis_res_tready (m_axis_res_tready),
+    .m_axis_res_tdata  (m_axis_res_tdata),
+    .m_axis_res_tlast  (m_axis_res_tlast),
+    .host_fifo_count   (host_fifo_count),
+    .seq_fifo_pop      (seq_fifo_pop),
+    .elim_out_valid    (elim_out_valid),
+    .elim_out_synd     (elim_out_synd),
+    .elim_out_vec      (elim_out_vec),
+    .elim_stage_valid  (elim_stage_valid),
+    .elim_rank         (elim_rank)
+);
