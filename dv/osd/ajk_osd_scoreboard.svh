@@ -396,6 +396,7 @@ endclass
 class ajk_scoreboard;
   ajk_osd_stream_e   stream;
   ajk_osd_scoreboard osd;
+  ajk_job            res_queue[$];  // the decoder's result timing, which stays empty here
 
   function new(ajk_osd_scoreboard osd, ajk_osd_stream_e stream);
     this.osd = osd;
