@@ -24,9 +24,9 @@ class ajk_osd_scoreboard;
   int synd_removed;  // packets taken out of the FIFO by decisions
   int unpaired_soft;
   int unpaired_synd;
-  int results;
-  int bypass_results;
-  int decoded_results;
+  int results;  // since reset, as RES_COUNT
+  int bypass_results;  // since reset, as BYP_COUNT
+  int decoded_results;  // over the whole test
   int error_results;
 
   // flow control

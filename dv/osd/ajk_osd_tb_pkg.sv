@@ -108,6 +108,10 @@ package ajk_osd_tb_pkg;
         ajk_osd_test_reset_mid_job test = new(env);
         return test;
       end
+      "random_traffic": begin
+        ajk_osd_test_random_traffic test = new(env);
+        return test;
+      end
       "latency": begin
         ajk_osd_test_latency test = new(env);
         return test;

@@ -604,3 +604,109 @@ class ajk_osd_test_reset_mid_job extends ajk_osd_test;
     end
   endtask
 endclass
+
+// Random traffic: random codes and searches, packet errors, dropped and duplicated packets on
+// both inputs, gaps, backpressure and resets in mid-traffic.
+class ajk_osd_test_random_traffic extends ajk_osd_test;
+  function new(ajk_osd_env env);
+    super.new("random_traffic", env);
+    watchdog_cycles = 600_000;
+  endfunction
+
+  function ajk_code pick_code(int phase);
+    case ($urandom_range(
+        4, 0
+    ))
+      0: return ajk_codes::lift_one();
+      1: return max_code($sformatf("max_%0d", phase));
+      2:
+      return (env.max_rows >= 72) ? ajk_codes::gross() : random_code($sformatf("code_%0d", phase));
+      3: return rank_deficient_code($sformatf("deficient_%0d", phase));
+      default: return random_code($sformatf("code_%0d", phase), $urandom_range(1, 0));
+    endcase
+  endfunction
+
+  // A good job, or one with a fault, never two faults in a row, so that the FIFO never fills
+  // with packets that no record will retire.
+  function void add_item(ajk_osd_config cfg, bit fault, ref ajk_osd_packet synds[$],
+                         ref ajk_osd_packet softs[$]);
+    int kind = fault ? $urandom_range(5, 0) : -1;
+    ajk_cols_t err = random_error(cfg, $urandom_range(80_000, 5_000));
+    int values[$];
+    int synd_error = AJK_JOB_OK;
+    int soft_error = AJK_JOB_OK;
+    soft_values(cfg, err, values, $urandom_range(2047, 4), $urandom_range(20, 0), $urandom_range(
+                1, 0) ? 0 : 4);
+    if (kind == 0 && cfg.synd_beats() > 1) synd_error = AJK_JOB_SHORT;
+    if (kind == 0 && cfg.synd_beats() == 1) synd_error = AJK_JOB_LONG;
+    if (kind == 1) soft_error = $urandom_range(1, 0) ? AJK_JOB_LONG : AJK_JOB_SHORT;
+    if (soft_error == AJK_JOB_SHORT && cfg.soft_beats() == 1) soft_error = AJK_JOB_LONG;
+    add_job(cfg, cfg.code.syndrome_of(err), values, synds, softs, synd_error, soft_error);
+    case (kind)
+      2: begin
+        // dropped syndrome packet
+        void'(synds.pop_back());
+        softs[$].after = (synds.size() > 0) ? synds[$] : null;
+      end
+      3: void'(softs.pop_back());  // dropped record
+      4: synds.push_back(env.synd_packet(cfg, synds[$].syndrome, synds[$].tag));
+      5: begin
+        // duplicated record
+        ajk_osd_packet copy = env.soft_record(cfg, values, softs[$].tag);
+        copy.after = synds[$];
+        softs.push_back(copy);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  virtual task body();
+    for (int phase = 0; phase < 6; phase++) begin
+      ajk_code code = pick_code(phase);
+      ajk_osd_config cfg = config_of(
+          code,
+          $urandom_range(
+              env.max_singles, 0
+          ),
+          $urandom_range(
+              env.max_lambda, 0
+          ),
+          $urandom_range(
+              1, 0)
+      );
+      ajk_osd_packet synds[$];
+      ajk_osd_packet softs[$];
+      bit with_reset = (phase % 3 == 2);
+      cfg.random_costs(0, 255);
+      env.program_ok(cfg);
+      env.synd.gap_pct = $urandom_range(60, 0);
+      env.soft_in.gap_pct = $urandom_range(60, 0);
+      env.res_mon.ready_pct = $urandom_range(100, 20);
+      for (int n = 0; n < 10; n++) begin
+        add_item(cfg, 0, synds, softs);
+        if ($urandom_range(2, 0) == 0) add_item(cfg, 1, synds, softs);
+      end
+      for (int n = 0; n < 2; n++) add_item(cfg, 0, synds, softs);
+      if (!with_reset) run(synds, softs);
+      else begin
+        fork
+          begin
+            fork
+              env.send_streams(synds, softs);
+            join_none
+            env.wait_cycles($urandom_range(3_000, 200));
+            env.reset($urandom_range(6, 1));
+            disable fork;
+          end
+        join
+        env.recover();
+        env.res_mon.hold = 0;
+        expect_status_bits(0, 1, 0, "after a reset in random traffic");
+        env.check_counters("after a reset in random traffic");
+      end
+    end
+    env.synd.gap_pct = 20;
+    env.soft_in.gap_pct = 20;
+    env.res_mon.ready_pct = 70;
+  endtask
+endclass

@@ -136,9 +136,10 @@ module tb_osd;
     if (!env.sb.drained() || env.res_mon.hold)
       env.fail("results still outstanding at the end of the test");
     if (env.sb.empty() && !test.skip_final_counters) env.check_counters("at the end of the test");
-    $display("%0d results checked: %0d decoded, %0d bypassed, %0d errors; %0d cycles",
-             env.sb.results, env.sb.decoded_results, env.sb.bypass_results, env.sb.error_results,
-             env.cycle());
+    $display("%0d results checked: %0d decoded, %0d bypassed, %0d with an error code; %0d cycles",
+             env.sb.finished.size(), env.sb.decoded_results,
+             env.sb.finished.size() - env.sb.decoded_results - env.sb.error_results,
+             env.sb.error_results, env.cycle());
     if (env.error_count() == 0) $display("TEST PASSED %s", test_name);
     else $error("TEST FAILED %s with %0d errors", test_name, env.error_count());
     $finish;
