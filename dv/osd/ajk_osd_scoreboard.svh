@@ -28,6 +28,9 @@ class ajk_osd_scoreboard;
   int bypass_results;  // since reset, as BYP_COUNT
   int decoded_results;  // over the whole test
   int error_results;
+  int single_choices;  // decoded results whose candidate is a single
+  int pair_choices;  // or a pair
+  int unsolved_results;
 
   // flow control
   bit enable_off;  // ENABLE is certainly 0
@@ -283,7 +286,13 @@ class ajk_osd_scoreboard;
     results++;
     if (e.error == AJK_OSD_JOB_OK) begin
       if (e.bypassed) bypass_results++;
-      else decoded_results++;
+      else begin
+        int index = int'(beats[0][AJK_OSD_RES_INDEX_LSB+:AJK_OSD_INDEX_W]);
+        decoded_results++;
+        if (index > e.cfg.singles) pair_choices++;
+        else if (index > 0) single_choices++;
+        if (!beats[0][AJK_OSD_RES_SOLVED]) unsolved_results++;
+      end
     end else error_results++;
     finished.push_back(e);
     check(e, beats, users);

@@ -139,6 +139,41 @@ class ajk_osd_test;
     add_job(cfg, cfg.code.syndrome_of(err), values, synds, softs);
   endfunction
 
+  // STIMULUS CHOSEN WITH THE MODEL
+  // Status beat that the model gives for a job under cfg, which must be the committed
+  // configuration. Used only to pick stimulus; the scoreboard asks the model again.
+  function bit [63:0] model_status(ajk_osd_config cfg, ajk_rows_t s, int values[$]);
+    ajk_osd_dpi_job_clear();
+    for (int c = 0; c < cfg.rows(); c++) ajk_osd_dpi_set_syndrome(c, int'(s[c]));
+    for (int q = 0; q < cfg.columns(); q++) ajk_osd_dpi_set_soft(q, values[q]);
+    ajk_osd_dpi_run();
+    return ajk_osd_dpi_status(0);
+  endfunction
+
+  // Adds a job whose chosen candidate is e0 (kind 0), a single (1) or a pair (2), drawn from
+  // random errors and noisy soft values. Returns 0 when none was found.
+  function bit add_chosen_job(ajk_osd_config cfg, int kind, ref ajk_osd_packet synds[$],
+                              ref ajk_osd_packet softs[$], input int tries = 300);
+    for (int n = 0; n < tries; n++) begin
+      ajk_cols_t err = random_error(cfg, $urandom_range(150_000, 10_000));
+      ajk_rows_t s = cfg.code.syndrome_of(err);
+      int values[$];
+      bit [63:0] status;
+      int index;
+      soft_values(cfg, err, values, $urandom_range(2047, 8), $urandom_range(40, 5), $urandom_range(
+                  1, 0) ? 0 : 6);
+      status = model_status(cfg, s, values);
+      if (!status[AJK_OSD_RES_OSD]) continue;
+      index = int'(status[AJK_OSD_RES_INDEX_LSB+:AJK_OSD_INDEX_W]);
+      if ((kind == 0 && index == 0) || (kind == 1 && index > 0 && index <= cfg.singles) ||
+          (kind == 2 && index > cfg.singles)) begin
+        add_job(cfg, s, values, synds, softs);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   task run(ajk_osd_packet synds[$], ajk_osd_packet softs[$], bit no_gaps = 0);
     env.send_streams(synds, softs, no_gaps);
     env.wait_drained();

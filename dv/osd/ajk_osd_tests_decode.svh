@@ -49,8 +49,19 @@ class ajk_osd_test_decode_acceptance extends ajk_osd_test;
     };
     foreach (codes[n]) begin
       ajk_osd_config cfg = full_search(codes[n]);
+      ajk_osd_packet synds[$];
+      ajk_osd_packet softs[$];
       if (n % 2 == 1) cfg.random_costs(1, 60);
-      decode_random(cfg, 6, 10_000, 40_000, 8);
+      decode_random(cfg, 4, 10_000, 40_000, 8);
+
+      // candidates of each kind chosen
+      for (int kind = 0; kind < 3; kind++) begin
+        for (int j = 0; j < 2; j++) begin
+          if (!add_chosen_job(cfg, kind, synds, softs))
+            fail($sformatf("%s: no job found whose choice is of kind %0d", cfg.name, kind));
+        end
+      end
+      run(synds, softs);
     end
     begin
       ajk_osd_config cfg = full_search(ajk_codes::gross(), 0);
@@ -147,6 +158,7 @@ class ajk_osd_test_decode_random_codes extends ajk_osd_test;
           add_job(cfg, s, values, synds, softs);
         end else add_random_job(cfg, $urandom_range(120_000, 5_000), synds, softs, 10, 500);
       end
+      for (int kind = 1; kind < 3; kind++) void'(add_chosen_job(cfg, kind, synds, softs, 100));
       run(synds, softs);
     end
     $display("%0d of 8 codes had rank-deficient H, %0d syndromes lay outside the image", deficient,
@@ -288,6 +300,12 @@ class ajk_osd_test_search_limits extends ajk_osd_test;
         cfg = config_of(codes[c], k, l);
         cfg.random_costs(0, 30);
         decode_random(cfg, 5, 50_000, 250_000, 20);
+        begin
+          ajk_osd_packet synds[$];
+          ajk_osd_packet softs[$];
+          for (int kind = 1; kind < 3; kind++) void'(add_chosen_job(cfg, kind, synds, softs, 100));
+          run(synds, softs);
+        end
       end
     end
   endtask

@@ -140,6 +140,8 @@ module tb_osd;
              env.sb.finished.size(), env.sb.decoded_results,
              env.sb.finished.size() - env.sb.decoded_results - env.sb.error_results,
              env.sb.error_results, env.cycle());
+    $display("decoded results: %0d chose a single, %0d a pair, %0d left a residual",
+             env.sb.single_choices, env.sb.pair_choices, env.sb.unsolved_results);
     if (env.error_count() == 0) $display("TEST PASSED %s", test_name);
     else $error("TEST FAILED %s with %0d errors", test_name, env.error_count());
     $finish;
