@@ -3,9 +3,10 @@ Design review
 
 The plan was reviewed twice by readers who had no part in it and had only
 the requirements and the plan, and the change that added the cluster engines
-was reviewed the same way. Each finding below is a failing case that they
+was reviewed the same way, as was the plan of the post-processor. Each finding below is a failing case that they
 worked through the plan, with its severity, the change it led to and the
-test or run that covers it. Test names refer to ``dv/tests/tests.list``.
+test or run that covers it. Test names refer to ``dv/tests/tests.list``, and
+in the post-processor's table to ``dv/osd/tests.list``.
 
 First review
 ------------
@@ -225,3 +226,89 @@ no part in the change worked cases through the changed plan.
        posterior contribution only.
      - ``cluster_self_mirror``, ``cluster_weights``,
        ``cluster_weights_pass``
+
+Post-processor
+--------------
+
+One reader who had no part in the post-processor's plan worked a 3 × 6
+example through the chain by hand (pivots, tags, e0 and the residual all
+matched Gauss–Jordan elimination), recomputed the latency budget (about 484
+of 600 cycles) and found the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 20
+     - Soft records were paired with syndrome packets by arrival count. A
+       reset of the post-processor alone flushed syndromes 7 to 9 while the
+       decoder still held their jobs, so record 7 met syndrome 10 and every
+       later pair was off by three for good.
+     - serious
+     - A record pairs with the packet of its own tag among the FIFO's
+       four, earlier packets are retired with ``UNPAIRED_SYND`` results, and
+       a record with no match is retired alone with ``UNPAIRED_SOFT``. The
+       decoder's duty of one soft record a syndrome packet is written down.
+     - ``pairing_recovery``, the chained test (``make test``, a reset of
+       each block alone)
+   * - 21
+     - With syndrome 20 held and ``ENABLE`` cleared, its soft record was
+       refused, the block never became idle, every configuration write and
+       the re-enable got SLVERR, and the decoder's outputs and then its
+       input stalled.
+     - serious
+     - ``ENABLE`` gates only a packet that would open a new job, a record
+       that can complete a held packet is always taken, and idle is defined
+       over the FIFO, both order banks and the core.
+     - ``enable_between_packets``, ``enable_orphan_record``
+   * - 22
+     - With the result buffer full, job 5 entered the chain while job 4's
+       result waited, and job 4 was then mapped through job 5's stage
+       columns and checked against job 5's syndrome.
+     - serious
+     - The output unit maps and checks a result into its own register
+       before the next job enters the chain.
+     - ``output_backpressure``
+   * - 23
+     - e0 was defined as the set of pivots used. Columns b = 01 and a = 11
+       in that order with s = 10 give e0 = {a, b}, while the only pivot
+       used is a.
+     - minor
+     - e0 is the exclusive or of the used pivots' tags.
+     - the model's self-test against Gauss–Jordan elimination (``make
+       test``), every decode test
+   * - 24
+     - A four-wide H·e over 216 columns took 54 cycles and collided with
+       the next record's H·x̂, and the rank of each new column is a
+       288-input count, not one stage.
+     - minor
+     - H·e has its own generator fed only the result's set columns, and
+       the budget names the count.
+     - ``latency``, ``interval``
+   * - 25
+     - A wire fork of the syndrome stream with the two ``tready`` ANDed
+       repeats a beat to the block that took it while the other was full.
+     - minor
+     - The interface names a broadcaster that remembers which output has
+       taken the beat.
+     - the chained test, with the post-processor's FIFO full
+   * - 26
+     - Whether skipped candidates counted changed the reported index, and
+       ``FORCE`` in an always-writable ``CTRL`` had no defined sampling
+       point.
+     - minor
+     - Skipped candidates keep their index, and ``FORCE`` is in ``MODE``,
+       a configuration register.
+     - ``search_limits``, ``decode_lift_one``, ``reg_access``
+   * - 27
+     - The planned property "every leaving column is zero" fails on a
+       correct chain for a syndrome outside the image.
+     - minor
+     - The property excludes the syndrome.
+     - the chain's unit testbench and the chain checker's zero-exit
+       assertion in every test
