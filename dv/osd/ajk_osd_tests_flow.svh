@@ -78,6 +78,8 @@ class ajk_osd_test_pairing_recovery extends ajk_osd_test;
     ajk_osd_packet softs[$];
     int first;
     int goods;
+    int lone_records;
+    int lone_packets;
     env.program_ok(cfg);
     first = env.sb.finished.size();
     good_jobs(cfg, 2, synds, softs);
@@ -118,21 +120,53 @@ class ajk_osd_test_pairing_recovery extends ajk_osd_test;
     void'(softs.pop_back());
     good_jobs(cfg, 3, synds, softs);
 
+    // a packet with a length error whose record was lost is retired like any other
+    begin
+      ajk_cols_t err = random_error(cfg, 40_000);
+      int values[$];
+      soft_values(cfg, err, values);
+      add_job(cfg, cfg.code.syndrome_of(err), values, synds, softs,
+              (cfg.synd_beats() > 1) ? AJK_JOB_SHORT : AJK_JOB_LONG);
+      void'(softs.pop_back());
+      good_jobs(cfg, 2, synds, softs);
+    end
+
+    // a long record whose packet was lost is retired alone
+    begin
+      ajk_cols_t err = random_error(cfg, 40_000);
+      int values[$];
+      soft_values(cfg, err, values);
+      add_job(cfg, cfg.code.syndrome_of(err), values, synds, softs, AJK_JOB_OK, AJK_JOB_LONG, 0, 2);
+      void'(synds.pop_back());
+      softs[$].after = synds[$];
+      good_jobs(cfg, 2, synds, softs);
+    end
     run(synds, softs);
+
+    // a packet that arrives after its record was compared is not considered for it
+    synds.delete();
+    softs.delete();
+    add_random_job(cfg, 40_000, synds, softs);
+    void'(softs.pop_back());
+    add_random_job(cfg, 40_000, synds, softs);
+    softs[0].after = null;
+    env.send_packet(synds[0]);
+    env.send_packet(softs[0]);
+    env.wait_cycles(300);
+    env.send_packet(synds[1]);
+    synds.delete();
+    softs.delete();
+    good_jobs(cfg, 3, synds, softs);
+    run(synds, softs);
+
     goods = decoded_since(first);
-    if (results_with_error(
-            first, AJK_OSD_JOB_UNPAIRED_SOFT
-        ) != 2 || results_with_error(
-            first, AJK_OSD_JOB_UNPAIRED_SYND
-        ) != 4 || goods != 19)
+    lone_records = results_with_error(first, AJK_OSD_JOB_UNPAIRED_SOFT);
+    lone_packets = results_with_error(first, AJK_OSD_JOB_UNPAIRED_SYND);
+    if (lone_records != 4 || lone_packets != 7 || goods != 26)
       fail($sformatf(
-           "%0d UNPAIRED_SOFT, %0d UNPAIRED_SYND and %0d decoded results, expected 2, 4 and 19",
-           results_with_error(
-               first, AJK_OSD_JOB_UNPAIRED_SOFT
-           ),
-           results_with_error(
-               first, AJK_OSD_JOB_UNPAIRED_SYND
-           ),
+           "%0d UNPAIRED_SOFT, %0d UNPAIRED_SYND and %0d decoded, expected 4, 7 and 26",
+           lone_records,
+           lone_packets,
            goods
            ));
   endtask

@@ -168,6 +168,31 @@ class ajk_osd_test_reg_access extends ajk_osd_test;
     env.check_counters("after one job");
     compare_map("after one job");
 
+    // BUSY WHILE A JOB RUNS
+    // STATUS is polled from the record's last beat to the result: BUSY must be seen, and
+    // IDLE is 0 whenever BUSY is 1.
+    synds.delete();
+    softs.delete();
+    begin
+      ajk_osd_config big = full_search(max_code("busy_code"));
+      bit seen_busy = 0;
+      env.program_ok(big);
+      add_random_job(big, 40_000, synds, softs);
+      fork
+        env.send_streams(synds, softs, 1);
+      join_none
+      while (!softs[0].taken) env.wait_cycles(1);
+      while (!env.sb.drained()) begin
+        bit [31:0] status;
+        env.read_status(status);
+        if (status[AJK_OSD_STAT_BUSY]) seen_busy = 1;
+        if (status[AJK_OSD_STAT_BUSY] && status[AJK_OSD_STAT_IDLE])
+          fail($sformatf("STATUS 0x%08x: IDLE and BUSY both set", status));
+      end
+      if (!seen_busy) fail("STATUS.BUSY was never seen while a job ran");
+      env.wait_drained();
+    end
+
     // COUNTERS
     synds.delete();
     softs.delete();
