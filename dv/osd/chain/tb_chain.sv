@@ -189,38 +189,45 @@ module tb_chain;
   );
 
   // BROADCASTER
-  // Each output takes the current beat once. The post-processor gets the
-  // first beat of a packet only after the decoder has taken it. When a block
-  // enters reset in the middle of a packet, the rest of that packet is
-  // dropped for it and the other block still gets all of it, and no packet
-  // starts while either block is in reset. So the decoder loses at most three
-  // jobs whose packets the post-processor holds, and its FIFO keeps room for
-  // the packet whose record retires them.
+  // Each output takes the current beat once, and the post-processor gets the
+  // first beat of a packet only after the decoder has taken it. A block in
+  // reset drops the rest of a packet that is under way for it, and the other
+  // block still gets all of it. A packet that no block has taken a beat of
+  // waits while the decoder is in reset, and no packet is offered while
+  // either block is in reset. So the decoder loses at most three jobs whose
+  // packets the post-processor holds, and its FIFO keeps room for the packet
+  // whose record retires them.
+  localparam integer DEC = 0;
+  localparam integer OSD = 1;
+
   logic [1:0] bc_taken;  // the output has taken the current beat
   logic [1:0] bc_drop;  // the output drops the rest of the current packet
-  logic       bc_in_packet;  // a beat of the current packet has left the source
   logic       bc_offered;  // the current packet's first beat has been offered
-  logic       bc_hold;  // no packet in progress and a block in reset
+  logic       bc_under_way;  // a beat of the current packet has been taken
+  logic       bc_hold;
   logic [1:0] bc_sink_reset;
   logic [1:0] bc_valid;
   logic [1:0] bc_ready;
+  logic [1:0] bc_fire;
   logic [1:0] bc_done;
 
   assign bc_sink_reset = {!osd_clk_if.rst_n, !dec_clk_if.rst_n};
   assign bc_ready = {osd_synd.tready, dec_synd.tready};
-  assign bc_hold = !bc_in_packet && !bc_offered && (bc_sink_reset != 2'b00);
+  assign bc_hold = !bc_offered && (bc_sink_reset != 2'b00);
 
   always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      bc_valid[k] = src.tvalid && !bc_hold && !bc_taken[k] && !bc_drop[k] && !bc_sink_reset[k] &&
-          (k == 0 || bc_in_packet || bc_taken[0] || bc_drop[0]);
-      bc_done[k] = !bc_hold && (bc_taken[k] || bc_drop[k] || bc_sink_reset[k] || (bc_valid[k] && bc_ready[k]));
-    end
+    bc_valid[DEC] = src.tvalid && !bc_hold && !bc_taken[DEC] && !bc_drop[DEC] && !bc_sink_reset[DEC];
+    bc_valid[OSD] = src.tvalid && !bc_hold && !bc_taken[OSD] && !bc_drop[OSD] && !bc_sink_reset[OSD] &&
+        (bc_under_way || bc_taken[DEC] || bc_drop[DEC]);
+    bc_fire = bc_valid & bc_ready;
+    bc_done[DEC] = !bc_hold && (bc_taken[DEC] || bc_drop[DEC] || bc_fire[DEC] ||
+                                (bc_sink_reset[DEC] && bc_under_way));
+    bc_done[OSD] = !bc_hold && (bc_taken[OSD] || bc_drop[OSD] || bc_fire[OSD] || bc_sink_reset[OSD]);
   end
 
   assign src.tready      = src.tvalid && (&bc_done);
-  assign dec_synd.tvalid = bc_valid[0];
-  assign osd_synd.tvalid = bc_valid[1];
+  assign dec_synd.tvalid = bc_valid[DEC];
+  assign osd_synd.tvalid = bc_valid[OSD];
   assign dec_synd.tdata  = src.tdata;
   assign osd_synd.tdata  = src.tdata;
   assign dec_synd.tuser  = src.tuser;
@@ -229,27 +236,29 @@ module tb_chain;
   assign osd_synd.tlast  = src.tlast;
 
   always @(posedge clk) begin
-    for (int k = 0; k < 2; k++) begin
-      if (bc_sink_reset[k] && !bc_hold && (bc_in_packet || bc_offered || src.tvalid)) bc_drop[k] <= 1'b1;
-    end
+    if (bc_sink_reset[DEC] && bc_under_way) bc_drop[DEC] <= 1'b1;
+    if (bc_sink_reset[OSD] && (bc_offered || bc_under_way)) bc_drop[OSD] <= 1'b1;
     if (src.tvalid && !bc_hold) bc_offered <= 1'b1;
+    if (bc_fire != 2'b00) bc_under_way <= 1'b1;
     if (src.tvalid && src.tready) begin
       bc_taken <= 2'b00;
-      bc_in_packet <= !src.tlast;
       if (src.tlast) begin
         bc_drop <= 2'b00;
         bc_offered <= 1'b0;
+        bc_under_way <= 1'b0;
+      end else begin
+        bc_under_way <= 1'b1;
       end
     end else if (src.tvalid) begin
-      for (int k = 0; k < 2; k++) bc_taken[k] <= bc_taken[k] || (bc_valid[k] && bc_ready[k]);
+      bc_taken <= bc_taken | bc_fire;
     end
   end
 
   initial begin
     bc_taken = 2'b00;
-    bc_offered = 1'b0;
     bc_drop = 2'b00;
-    bc_in_packet = 1'b0;
+    bc_offered = 1'b0;
+    bc_under_way = 1'b0;
   end
 
   // RANDOM NUMBERS
@@ -895,7 +904,10 @@ module tb_chain;
     queue_jobs(8, 20_000);
     wait_cycles(600);
     wait_mid_record(20_000);
-    $display("decoder reset at cycle %0d", cycle);
+    $display(
+        "decoder reset at cycle %0d: decoder owes %0d results and %0d records, post-processor holds %0d packets and %0d records, %0d record beats in flight",
+        cycle, dec_res_q.size(), dec_soft_q.size(), osd_synd_q.size(), osd_soft_q.size(),
+        link_osd_beats.size());
     reset_block(1'b0);
     queue_jobs(6, 20_000);
     wait_drained("decoder reset");
