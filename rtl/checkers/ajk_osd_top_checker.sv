@@ -124,29 +124,18 @@ module ajk_osd_top_checker #(
     end
 
     // STATUS BEAT
-    wire                        res_status = res_fire && !res_open;
-    wire  [  AJK_OSD_TAG_W-1:0] res_tag = m_axis_res_tdata[AJK_OSD_RES_TAG_LSB+:AJK_OSD_TAG_W];
-    wire                        res_solved = m_axis_res_tdata[AJK_OSD_RES_SOLVED];
-    wire                        res_osd = m_axis_res_tdata[AJK_OSD_RES_OSD];
-    wire  [  AJK_OSD_ERR_W-1:0] res_error = m_axis_res_tdata[AJK_OSD_RES_ERR_LSB+:AJK_OSD_ERR_W];
-    wire  [ AJK_OSD_RANK_W-1:0] res_rank = m_axis_res_tdata[AJK_OSD_RES_RANK_LSB+:AJK_OSD_RANK_W];
-    wire  [AJK_OSD_RESID_W-1:0] res_resid = m_axis_res_tdata[AJK_OSD_RES_RESID_LSB+:AJK_OSD_RESID_W];
-    wire  [AJK_OSD_INDEX_W-1:0] res_index = m_axis_res_tdata[AJK_OSD_RES_INDEX_LSB+:AJK_OSD_INDEX_W];
-    wire  [  AJK_OSD_SUM_W-1:0] res_cost = m_axis_res_tdata[AJK_OSD_RES_COST_LSB+:AJK_OSD_SUM_W];
-    wire                        res_decoded = res_osd && res_error == AJK_OSD_JOB_OK;
-    wire                        res_takes_synd = res_error != AJK_OSD_JOB_UNPAIRED_SOFT;
-    wire                        res_takes_soft = res_error != AJK_OSD_JOB_UNPAIRED_SYND;
-
-    // Tag and error code of the result being sent
-    logic [  AJK_OSD_TAG_W-1:0] res_tag_q;
-    logic [  AJK_OSD_ERR_W-1:0] res_error_q;
-
-    always_ff @(posedge clk) begin
-        if (res_status) begin
-            res_tag_q   <= res_tag;
-            res_error_q <= res_error;
-        end
-    end
+    wire                       res_status = res_fire && !res_open;
+    wire [  AJK_OSD_TAG_W-1:0] res_tag = m_axis_res_tdata[AJK_OSD_RES_TAG_LSB+:AJK_OSD_TAG_W];
+    wire                       res_solved = m_axis_res_tdata[AJK_OSD_RES_SOLVED];
+    wire                       res_osd = m_axis_res_tdata[AJK_OSD_RES_OSD];
+    wire [  AJK_OSD_ERR_W-1:0] res_error = m_axis_res_tdata[AJK_OSD_RES_ERR_LSB+:AJK_OSD_ERR_W];
+    wire [ AJK_OSD_RANK_W-1:0] res_rank = m_axis_res_tdata[AJK_OSD_RES_RANK_LSB+:AJK_OSD_RANK_W];
+    wire [AJK_OSD_RESID_W-1:0] res_resid = m_axis_res_tdata[AJK_OSD_RES_RESID_LSB+:AJK_OSD_RESID_W];
+    wire [AJK_OSD_INDEX_W-1:0] res_index = m_axis_res_tdata[AJK_OSD_RES_INDEX_LSB+:AJK_OSD_INDEX_W];
+    wire [  AJK_OSD_SUM_W-1:0] res_cost = m_axis_res_tdata[AJK_OSD_RES_COST_LSB+:AJK_OSD_SUM_W];
+    wire                       res_decoded = res_osd && res_error == AJK_OSD_JOB_OK;
+    wire                       res_takes_synd = res_error != AJK_OSD_JOB_UNPAIRED_SOFT;
+    wire                       res_takes_soft = res_error != AJK_OSD_JOB_UNPAIRED_SYND;
 
     // Bits of a correction beat past the last column
     function automatic [63:0] past_columns(input [2:0] beat, input [8:0] cols);
@@ -166,6 +155,13 @@ module ajk_osd_top_checker #(
     logic [AJK_OSD_TAG_W-1:0] soft_first_tag;
     logic [AJK_OSD_TAG_W-1:0] synd_tags                                                     [QUEUE_DEPTH];
     logic [AJK_OSD_TAG_W-1:0] soft_tags                                                     [QUEUE_DEPTH];
+    // A result has the length of the configuration that its packet, or its
+    // record for an unpaired record, arrived under. A commit can run while
+    // results wait, so the present configuration may differ.
+    logic [              2:0] synd_len                                                      [QUEUE_DEPTH];
+    logic [              8:0] synd_cols                                                     [QUEUE_DEPTH];
+    logic [              2:0] soft_len                                                      [QUEUE_DEPTH];
+    logic [              8:0] soft_cols                                                     [QUEUE_DEPTH];
     logic [      QUEUE_W-1:0] synd_head;
     logic [      QUEUE_W-1:0] soft_head;
     logic [      COUNT_W-1:0] synd_count;
@@ -182,8 +178,16 @@ module ajk_osd_top_checker #(
     always_ff @(posedge clk) begin
         if (synd_fire && !synd_open) synd_first_tag <= s_axis_synd_tuser;
         if (soft_fire && !soft_open) soft_first_tag <= s_axis_soft_tuser;
-        if (synd_end) synd_tags[synd_head+QUEUE_W'(synd_count)] <= synd_tag_now;
-        if (soft_end) soft_tags[soft_head+QUEUE_W'(soft_count)] <= soft_tag_now;
+        if (synd_end) begin
+            synd_tags[synd_head+QUEUE_W'(synd_count)] <= synd_tag_now;
+            synd_len[synd_head+QUEUE_W'(synd_count)]  <= cfg_corr_beats;
+            synd_cols[synd_head+QUEUE_W'(synd_count)] <= cfg_cols;
+        end
+        if (soft_end) begin
+            soft_tags[soft_head+QUEUE_W'(soft_count)] <= soft_tag_now;
+            soft_len[soft_head+QUEUE_W'(soft_count)]  <= cfg_corr_beats;
+            soft_cols[soft_head+QUEUE_W'(soft_count)] <= cfg_cols;
+        end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -205,6 +209,23 @@ module ajk_osd_top_checker #(
             synd_count <= synd_count + COUNT_W'(synd_end) - COUNT_W'(synd_take);
             soft_count <= soft_count + COUNT_W'(soft_end) - COUNT_W'(soft_take);
             fifo_held  <= fifo_held + COUNT_W'(synd_end) - COUNT_W'(seq_fifo_pop);
+        end
+    end
+
+    // Tag, error code and shape of the result being sent
+    logic [AJK_OSD_TAG_W-1:0] res_tag_q;
+    logic [AJK_OSD_ERR_W-1:0] res_error_q;
+    logic [              2:0] res_len_q;
+    logic [              8:0] res_cols_q;
+    logic                     res_shape_known_q;
+
+    always_ff @(posedge clk) begin
+        if (res_status) begin
+            res_tag_q         <= res_tag;
+            res_error_q       <= res_error;
+            res_len_q         <= res_takes_synd ? synd_len[synd_head] : soft_len[soft_head];
+            res_cols_q        <= res_takes_synd ? synd_cols[synd_head] : soft_cols[soft_head];
+            res_shape_known_q <= res_takes_synd ? (synd_count != '0) : (soft_count != '0);
         end
     end
 
@@ -398,10 +419,15 @@ module ajk_osd_top_checker #(
                      m_axis_res_tvalid && !res_open |-> m_axis_res_tuser == res_tag)
     else $error("osd: status beat tuser 0x%02x, tag 0x%02x", m_axis_res_tuser, res_tag);
 
+    a_res_status_not_last :
+    assert property (@(posedge clk) disable iff (!live) m_axis_res_tvalid && !res_open |-> !m_axis_res_tlast)
+    else $error("osd: result of a status beat alone");
+
     a_res_length :
     assert property (@(posedge clk) disable iff (!live)
-                     m_axis_res_tvalid |-> m_axis_res_tlast == (res_beat == cfg_corr_beats))
-    else $error("osd: tlast %0b on result beat %0d of %0d", m_axis_res_tlast, res_beat, cfg_corr_beats + 1);
+                     m_axis_res_tvalid && res_open && res_shape_known_q |->
+                     m_axis_res_tlast == (res_beat == res_len_q))
+    else $error("osd: tlast %0b on result beat %0d of %0d", m_axis_res_tlast, res_beat, res_len_q + 1);
 
     a_cols_in_build :
     assert property (@(posedge clk) disable iff (!live) cfg_cols <= 9'(MAX_COLS))
@@ -409,8 +435,9 @@ module ajk_osd_top_checker #(
 
     a_res_past_columns :
     assert property (@(posedge clk) disable iff (!live)
-                     m_axis_res_tvalid && res_open |-> (m_axis_res_tdata & past_columns(
-        res_beat, cfg_cols
+                     m_axis_res_tvalid && res_open && res_shape_known_q |->
+                     (m_axis_res_tdata & past_columns(
+        res_beat, res_cols_q
     )) == 64'd0)
     else $error("osd: correction bits past the last column on beat %0d", res_beat);
 
