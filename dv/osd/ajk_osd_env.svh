@@ -76,10 +76,11 @@ class ajk_osd_env;
   endfunction
 
   // RESET
-  // rst_n falls and rises away from the clock edge, and the task returns right after the edge
+  // rst_n falls and rises away from the clock edge, and release returns right after the edge
   // on which the logic leaves reset, so that the caller's next transfer lands in the first cycle
-  // after reset.
-  task reset(int low_cycles = 4);
+  // after reset. A test that kills its senders does so between the two, so that no source
+  // withdraws a beat while the block is out of reset.
+  task reset_assert();
     @(negedge clk_if.clk);
     clk_if.rst_n = 0;
     sb.flush();
@@ -87,9 +88,17 @@ class ajk_osd_env;
     enabled = 0;
     active = null;
     ajk_osd_dpi_reset(max_rows, max_cols, max_singles, max_lambda);
+  endtask
+
+  task reset_release(int low_cycles = 4);
     repeat (low_cycles) @(negedge clk_if.clk);
     clk_if.rst_n = 1;
     repeat (2) @(posedge clk_if.clk);
+  endtask
+
+  task reset(int low_cycles = 4);
+    reset_assert();
+    reset_release(low_cycles);
   endtask
 
   // Bus models whose threads were killed give up their locks and drive idle.

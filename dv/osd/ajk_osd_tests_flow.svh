@@ -440,12 +440,13 @@ class ajk_osd_test_enable_orphan_record extends ajk_osd_test;
         env.wait_cycles(3_000);
         refused = !synds[0].taken;
         // Nothing but a reset ends a refusal; it keeps the rest of the test meaningful.
-        if (refused) env.reset();
+        if (refused) env.reset_assert();
         else env.wait_drained(20_000);
         disable fork;
       end
     join
     env.recover();
+    if (refused) env.reset_release();
     if (refused) begin
       fail("the syndrome packet that the held record waits for was refused");
       return;
@@ -554,13 +555,14 @@ class ajk_osd_test_reset_mid_job extends ajk_osd_test;
             env.wait_cycles(2);
           end
         endcase
-        env.reset($urandom_range(6, 1));
+        env.reset_assert();
         disable fork;
       end
     join
+    env.recover();
+    env.reset_release($urandom_range(6, 1));
     env.res_mon.hold = 0;
     env.res_mon.ready_pct = 70;
-    env.recover();
   endtask
 
   // Confirms on the edge after the first cycle that the stimulus was offered in it.
@@ -729,11 +731,12 @@ class ajk_osd_test_random_traffic extends ajk_osd_test;
               env.send_streams(synds, softs);
             join_none
             env.wait_cycles($urandom_range(3_000, 200));
-            env.reset($urandom_range(6, 1));
+            env.reset_assert();
             disable fork;
           end
         join
         env.recover();
+        env.reset_release($urandom_range(6, 1));
         env.res_mon.hold = 0;
         expect_status_bits(0, 1, 0, "after a reset in random traffic");
         env.check_counters("after a reset in random traffic");
