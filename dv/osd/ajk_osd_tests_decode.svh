@@ -190,6 +190,17 @@ class ajk_osd_test_decode_max extends ajk_osd_test;
       cfg.random_costs(1, 255);
       decode_random(cfg, 3, 5_000, 30_000, 8);
     end
+
+    // every cost at 255 and heavy errors, so that a candidate's cost is near its 16-bit limit
+    begin
+      ajk_osd_config cfg = full_search(codes[0]);
+      ajk_osd_packet synds[$];
+      ajk_osd_packet softs[$];
+      foreach (cfg.cost[c]) cfg.cost[c] = 255;
+      env.program_ok(cfg);
+      for (int n = 0; n < 3; n++) add_random_job(cfg, 500_000, synds, softs, 30, 100);
+      run(synds, softs);
+    end
   endtask
 endclass
 
@@ -200,32 +211,37 @@ class ajk_osd_test_order_ties extends ajk_osd_test;
   endfunction
 
   virtual task body();
-    ajk_code code = (env.max_rows >= 72) ? ajk_codes::gross() : random_code("ties_code", 0, 4);
-    ajk_osd_config cfg = full_search(code);
-    ajk_osd_packet synds[$];
-    ajk_osd_packet softs[$];
-    cfg.random_costs(1, 9);
-    env.program_ok(cfg);
-    for (int pattern = 0; pattern < 8; pattern++) begin
-      ajk_cols_t err = random_error(cfg, 40_000);
-      int values[$];
-      int level = $urandom_range(2047, 1);
-      for (int q = 0; q < cfg.columns(); q++) begin
-        case (pattern)
-          0: values.push_back(level);  // all equal and positive
-          1: values.push_back(-level);  // all equal and negative
-          2: values.push_back(0);  // all zero
-          3: values.push_back(err[q] ? -2047 : 2047);
-          4: values.push_back(($urandom_range(1, 0) ? -2047 : 2047));
-          5: values.push_back(err[q] ? -2048 : 2047);
-          6: values.push_back(int'($urandom_range(4, 0)) - 2);  // five levels about zero
-          default: values.push_back((err[q] ? -1 : 1) * (1 + 100 * $urandom_range(2, 0)));
-        endcase
+    ajk_code codes[$] = '{
+        (env.max_rows >= 72) ? ajk_codes::gross() : random_code("ties_code", 0, 4),
+        max_code("ties_max_code")
+    };
+    foreach (codes[c]) begin
+      ajk_osd_config cfg = full_search(codes[c]);
+      ajk_osd_packet synds[$];
+      ajk_osd_packet softs[$];
+      cfg.random_costs(1, 9);
+      env.program_ok(cfg);
+      for (int pattern = 0; pattern < 8; pattern++) begin
+        ajk_cols_t err = random_error(cfg, 40_000);
+        int values[$];
+        int level = $urandom_range(2047, 1);
+        for (int q = 0; q < cfg.columns(); q++) begin
+          case (pattern)
+            0: values.push_back(level);  // all equal and positive
+            1: values.push_back(-level);  // all equal and negative
+            2: values.push_back(0);  // all zero
+            3: values.push_back(err[q] ? -2047 : 2047);
+            4: values.push_back(($urandom_range(1, 0) ? -2047 : 2047));
+            5: values.push_back(err[q] ? -2048 : 2047);
+            6: values.push_back(int'($urandom_range(4, 0)) - 2);  // five levels about zero
+            default: values.push_back((err[q] ? -1 : 1) * (1 + 100 * $urandom_range(2, 0)));
+          endcase
+        end
+        add_job(cfg, cfg.code.syndrome_of(err), values, synds, softs);
       end
-      add_job(cfg, cfg.code.syndrome_of(err), values, synds, softs);
+      for (int n = 0; n < 4; n++) add_random_job(cfg, 40_000, synds, softs, 10, 2047, 3);
+      run(synds, softs);
     end
-    for (int n = 0; n < 4; n++) add_random_job(cfg, 40_000, synds, softs, 10, 2047, 3);
-    run(synds, softs);
   endtask
 endclass
 

@@ -26,6 +26,8 @@ class ajk_osd_test_packet_errors extends ajk_osd_test;
     end
     kinds.push_back('{AJK_JOB_OK, 0, AJK_JOB_LONG, 1});
     kinds.push_back('{AJK_JOB_OK, 0, AJK_JOB_LONG, 4});
+    kinds.push_back('{AJK_JOB_OK, 0, AJK_JOB_LONG, 40});
+    kinds.push_back('{AJK_JOB_LONG, 12, AJK_JOB_OK, 0});
     if (cfg.synd_beats() > 1) kinds.push_back('{AJK_JOB_SHORT, 1, AJK_JOB_LONG, 2});
     env.program_ok(cfg);
     for (int round = 0; round < 2; round++) begin
@@ -498,7 +500,7 @@ class ajk_osd_test_input_gaps extends ajk_osd_test;
   endtask
 endclass
 
-// Reset in mid-job, in the middle of a packet on each input and in the middle of a result,
+// Reset in mid-job, in the middle of a packet on each input, of a result and of a commit,
 // each followed by accesses in the first cycle after reset.
 class ajk_osd_test_reset_mid_job extends ajk_osd_test;
   function new(ajk_osd_env env);
@@ -545,6 +547,14 @@ class ajk_osd_test_reset_mid_job extends ajk_osd_test;
             while (softs[2].first_beat_cycle == 0) env.wait_cycles(1);
             env.wait_cycles(3);
           end
+          "commit": begin
+            bit [1:0] resp;
+            env.set_enable(0);
+            fork
+              env.write(AJK_OSD_REG_CTRL, 32'h1, resp);
+            join_none
+            env.wait_cycles($urandom_range(60, 1));
+          end
           default: begin
             env.res_mon.ready_pct = 100;
             fork
@@ -582,11 +592,11 @@ class ajk_osd_test_reset_mid_job extends ajk_osd_test;
   virtual task body();
     ajk_code code = (env.max_rows >= 72) ? ajk_codes::gross() : max_code("reset_code");
     ajk_osd_config cfg = full_search(code);
-    string kinds[4] = '{"core", "synd_packet", "soft_packet", "result"};
+    string kinds[5] = '{"core", "synd_packet", "soft_packet", "result", "commit"};
     string accesses[5] = '{"write", "read", "commit", "streams", "all"};
-    for (int n = 0; n < 8; n++) begin
-      string kind = kinds[n%4];
-      string access = accesses[n%5];
+    for (int n = 0; n < 10; n++) begin
+      string kind = kinds[n%5];
+      string access = accesses[(n+n/5)%5];
       bit write = (access == "write" || access == "all");
       bit read = (access == "read" || access == "all");
       bit commit = (access == "commit");
