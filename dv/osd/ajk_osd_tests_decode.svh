@@ -363,5 +363,23 @@ class ajk_osd_test_bypass_force extends ajk_osd_test;
         fail("no job was bypassed with FORCE clear");
       env.check_counters($sformatf("after the jobs with FORCE %0d", forced));
     end
+
+    // bypassed and eliminating jobs of the largest code behind a held result stream, so that
+    // a bypassed result waits while the banks refill
+    begin
+      ajk_osd_config cfg = full_search(max_code("bypass_max_code"), 0);
+      ajk_osd_packet synds[$];
+      ajk_osd_packet softs[$];
+      cfg.random_costs(1, 50);
+      env.program_ok(cfg);
+      for (int n = 0; n < 8; n++) add_random_job(cfg, 30_000, synds, softs, (n % 2) ? 0 : 10);
+      env.res_mon.hold = 1;
+      fork
+        env.send_streams(synds, softs);
+      join_none
+      env.wait_cycles(4_000);
+      env.res_mon.hold = 0;
+      env.wait_drained();
+    end
   endtask
 endclass
