@@ -65,11 +65,11 @@ module ajk_osd_colgen #(
     // CHAIN GENERATOR
     // The syndrome beat skips the vector pipeline and takes seq_syndrome at
     // the output stage, which the sequencer holds for the whole job.
-    wire                chain_vec_valid;
-    wire [  COLS_W-1:0] chain_vec_col;
-    wire [  BCOL_W-1:0] chain_vec_block;
-    wire [MAX_ROWS-1:0] chain_vec_vec;
-    reg  [     DEPTH:1] chain_synd_q;
+    wire                colgen_chain_vec_valid;
+    wire [  COLS_W-1:0] colgen_chain_vec_col;
+    wire [  BCOL_W-1:0] colgen_chain_vec_block;
+    wire [MAX_ROWS-1:0] colgen_chain_vec_vec;
+    reg  [     DEPTH:1] colgen_chain_synd_q;
 
     ajk_osd_colgen_vec #(
         .MAX_ROWS(MAX_ROWS)
@@ -86,10 +86,10 @@ module ajk_osd_colgen #(
         .cfg_clist_yexp (cfg_clist_yexp),
         .vec_in_valid   (order_issue_valid && !order_issue_synd),
         .vec_in_col     (order_issue_col),
-        .vec_out_valid  (chain_vec_valid),
-        .vec_out_col    (chain_vec_col),
-        .vec_out_block  (chain_vec_block),
-        .vec_out_vec    (chain_vec_vec)
+        .vec_out_valid  (colgen_chain_vec_valid),
+        .vec_out_col    (colgen_chain_vec_col),
+        .vec_out_block  (colgen_chain_vec_block),
+        .vec_out_vec    (colgen_chain_vec_vec)
     );
 
     reg                colgen_col_valid_q;
@@ -100,25 +100,27 @@ module ajk_osd_colgen #(
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            chain_synd_q       <= {DEPTH{1'b0}};
-            colgen_col_valid_q <= 1'b0;
-            colgen_col_synd_q  <= 1'b0;
+            colgen_chain_synd_q <= {DEPTH{1'b0}};
+            colgen_col_valid_q  <= 1'b0;
+            colgen_col_synd_q   <= 1'b0;
         end else begin
-            chain_synd_q       <= {chain_synd_q[DEPTH-1:1], order_issue_valid && order_issue_synd};
-            colgen_col_valid_q <= chain_vec_valid || chain_synd_q[DEPTH];
-            colgen_col_synd_q  <= chain_synd_q[DEPTH];
+            colgen_chain_synd_q <= {
+                colgen_chain_synd_q[DEPTH-1:1], order_issue_valid && order_issue_synd
+            };
+            colgen_col_valid_q <= colgen_chain_vec_valid || colgen_chain_synd_q[DEPTH];
+            colgen_col_synd_q <= colgen_chain_synd_q[DEPTH];
         end
     end
 
     always @(posedge clk) begin
-        if (chain_synd_q[DEPTH]) begin
+        if (colgen_chain_synd_q[DEPTH]) begin
             colgen_col_vec_q   <= seq_syndrome;
             colgen_col_index_q <= {COLS_W{1'b0}};
             colgen_col_cost_q  <= {COST_W{1'b0}};
         end else begin
-            colgen_col_vec_q   <= chain_vec_vec;
-            colgen_col_index_q <= chain_vec_col;
-            colgen_col_cost_q  <= cfg_cost[COST_W*chain_vec_block+:COST_W];
+            colgen_col_vec_q   <= colgen_chain_vec_vec;
+            colgen_col_index_q <= colgen_chain_vec_col;
+            colgen_col_cost_q  <= cfg_cost[COST_W*colgen_chain_vec_block+:COST_W];
         end
     end
 
@@ -131,20 +133,20 @@ module ajk_osd_colgen #(
     // HARD DECISION GENERATOR
     // A lane takes its column only for a negative soft value inside the
     // code. The other lanes give a zero vector, so the four always add.
-    wire [LANES-1:0] hx_lane_valid;
-    wire [LANES*MAX_ROWS-1:0] hx_lane_vec;
-    wire [LANES-1:0] unused_hx_lane_valid;
-    wire [LANES*COLS_W-1:0] unused_hx_lane_col;
-    wire [LANES*BCOL_W-1:0] unused_hx_lane_block;
+    wire [LANES-1:0] colgen_hx_lane_valid;
+    wire [LANES*MAX_ROWS-1:0] colgen_hx_lane_vec;
+    wire [LANES-1:0] colgen_unused_hx_lane_valid;
+    wire [LANES*COLS_W-1:0] colgen_unused_hx_lane_col;
+    wire [LANES*BCOL_W-1:0] colgen_unused_hx_lane_block;
 
     genvar lane;
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_hx_lane
-            wire [COLS_W-1:0] lane_col = host_soft_col + lane[COLS_W-1:0];
-            wire unused_lane_magnitude = ^host_soft_data[SOFT_W*lane+:SOFT_W-1];
+            wire [COLS_W-1:0] colgen_lane_col = host_soft_col + lane[COLS_W-1:0];
+            wire colgen_unused_lane_magnitude = ^host_soft_data[SOFT_W*lane+:SOFT_W-1];
 
-            assign hx_lane_valid[lane] = host_soft_beat && host_soft_data[SOFT_W*lane+SOFT_W-1] &&
-                (lane_col < cfg_cols);
+            assign colgen_hx_lane_valid[lane] = host_soft_beat && host_soft_data[SOFT_W*lane+SOFT_W-1] &&
+                (colgen_lane_col < cfg_cols);
 
             ajk_osd_colgen_vec #(
                 .MAX_ROWS(MAX_ROWS)
@@ -159,58 +161,58 @@ module ajk_osd_colgen #(
                 .cfg_clist_base (cfg_clist_base),
                 .cfg_clist_xexp (cfg_clist_xexp),
                 .cfg_clist_yexp (cfg_clist_yexp),
-                .vec_in_valid   (hx_lane_valid[lane]),
-                .vec_in_col     (lane_col),
-                .vec_out_valid  (unused_hx_lane_valid[lane]),
-                .vec_out_col    (unused_hx_lane_col[COLS_W*lane+:COLS_W]),
-                .vec_out_block  (unused_hx_lane_block[BCOL_W*lane+:BCOL_W]),
-                .vec_out_vec    (hx_lane_vec[MAX_ROWS*lane+:MAX_ROWS])
+                .vec_in_valid   (colgen_hx_lane_valid[lane]),
+                .vec_in_col     (colgen_lane_col),
+                .vec_out_valid  (colgen_unused_hx_lane_valid[lane]),
+                .vec_out_col    (colgen_unused_hx_lane_col[COLS_W*lane+:COLS_W]),
+                .vec_out_block  (colgen_unused_hx_lane_block[BCOL_W*lane+:BCOL_W]),
+                .vec_out_vec    (colgen_hx_lane_vec[MAX_ROWS*lane+:MAX_ROWS])
             );
         end
     endgenerate
 
-    reg [DEPTH:1] hx_beat_q;
-    reg [DEPTH:1] hx_first_q;
-    reg [DEPTH:1] hx_bank_q;
-    reg [MAX_ROWS-1:0] hx_sum0_q;
-    reg [MAX_ROWS-1:0] hx_sum1_q;
+    reg [DEPTH:1] colgen_hx_beat_q;
+    reg [DEPTH:1] colgen_hx_first_q;
+    reg [DEPTH:1] colgen_hx_bank_q;
+    reg [MAX_ROWS-1:0] colgen_hx_sum0_q;
+    reg [MAX_ROWS-1:0] colgen_hx_sum1_q;
 
-    wire [MAX_ROWS-1:0] hx_beat_vec = hx_lane_vec[0+:MAX_ROWS] ^ hx_lane_vec[MAX_ROWS+:MAX_ROWS] ^
-        hx_lane_vec[2*MAX_ROWS+:MAX_ROWS] ^ hx_lane_vec[3*MAX_ROWS+:MAX_ROWS];
+    wire [MAX_ROWS-1:0] colgen_hx_beat_vec = colgen_hx_lane_vec[0+:MAX_ROWS] ^ colgen_hx_lane_vec[MAX_ROWS+:MAX_ROWS] ^
+        colgen_hx_lane_vec[2*MAX_ROWS+:MAX_ROWS] ^ colgen_hx_lane_vec[3*MAX_ROWS+:MAX_ROWS];
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            hx_beat_q  <= {DEPTH{1'b0}};
-            hx_first_q <= {DEPTH{1'b0}};
-            hx_bank_q  <= {DEPTH{1'b0}};
-            hx_sum0_q  <= {MAX_ROWS{1'b0}};
-            hx_sum1_q  <= {MAX_ROWS{1'b0}};
+            colgen_hx_beat_q  <= {DEPTH{1'b0}};
+            colgen_hx_first_q <= {DEPTH{1'b0}};
+            colgen_hx_bank_q  <= {DEPTH{1'b0}};
+            colgen_hx_sum0_q  <= {MAX_ROWS{1'b0}};
+            colgen_hx_sum1_q  <= {MAX_ROWS{1'b0}};
         end else begin
-            hx_beat_q  <= {hx_beat_q[DEPTH-1:1], host_soft_beat};
-            hx_first_q <= {hx_first_q[DEPTH-1:1], host_soft_beat && host_soft_first};
-            hx_bank_q  <= {hx_bank_q[DEPTH-1:1], order_fill_bank};
-            if (hx_beat_q[DEPTH] && !hx_bank_q[DEPTH]) begin
-                hx_sum0_q <= (hx_first_q[DEPTH] ? {MAX_ROWS{1'b0}} : hx_sum0_q) ^ hx_beat_vec;
+            colgen_hx_beat_q  <= {colgen_hx_beat_q[DEPTH-1:1], host_soft_beat};
+            colgen_hx_first_q <= {colgen_hx_first_q[DEPTH-1:1], host_soft_beat && host_soft_first};
+            colgen_hx_bank_q  <= {colgen_hx_bank_q[DEPTH-1:1], order_fill_bank};
+            if (colgen_hx_beat_q[DEPTH] && !colgen_hx_bank_q[DEPTH]) begin
+                colgen_hx_sum0_q <= (colgen_hx_first_q[DEPTH] ? {MAX_ROWS{1'b0}} : colgen_hx_sum0_q) ^ colgen_hx_beat_vec;
             end
-            if (hx_beat_q[DEPTH] && hx_bank_q[DEPTH]) begin
-                hx_sum1_q <= (hx_first_q[DEPTH] ? {MAX_ROWS{1'b0}} : hx_sum1_q) ^ hx_beat_vec;
+            if (colgen_hx_beat_q[DEPTH] && colgen_hx_bank_q[DEPTH]) begin
+                colgen_hx_sum1_q <= (colgen_hx_first_q[DEPTH] ? {MAX_ROWS{1'b0}} : colgen_hx_sum1_q) ^ colgen_hx_beat_vec;
             end
         end
     end
 
-    assign colgen_hx      = {hx_sum1_q, hx_sum0_q};
-    assign colgen_hx_busy = host_soft_beat || (|hx_beat_q);
+    assign colgen_hx      = {colgen_hx_sum1_q, colgen_hx_sum0_q};
+    assign colgen_hx_busy = host_soft_beat || (|colgen_hx_beat_q);
 
     // RESULT CHECK GENERATOR
     // A clear travels with the columns, so a column given in the cycle of the
     // clear or later counts and one given earlier does not.
-    wire                he_vec_valid;
-    wire [  COLS_W-1:0] he_vec_col;
-    wire [  BCOL_W-1:0] he_vec_block;
-    wire [MAX_ROWS-1:0] he_vec_vec;
-    reg  [     DEPTH:1] he_clear_q;
-    reg  [     DEPTH:1] he_busy_q;
-    reg  [MAX_ROWS-1:0] he_sum_q;
+    wire                colgen_he_vec_valid;
+    wire [  COLS_W-1:0] colgen_he_vec_col;
+    wire [  BCOL_W-1:0] colgen_he_vec_block;
+    wire [MAX_ROWS-1:0] colgen_he_vec_vec;
+    reg  [     DEPTH:1] colgen_he_clear_q;
+    reg  [     DEPTH:1] colgen_he_busy_q;
+    reg  [MAX_ROWS-1:0] colgen_he_sum_q;
 
     ajk_osd_colgen_vec #(
         .MAX_ROWS(MAX_ROWS)
@@ -227,30 +229,30 @@ module ajk_osd_colgen #(
         .cfg_clist_yexp (cfg_clist_yexp),
         .vec_in_valid   (out_he_valid),
         .vec_in_col     (out_he_col),
-        .vec_out_valid  (he_vec_valid),
-        .vec_out_col    (he_vec_col),
-        .vec_out_block  (he_vec_block),
-        .vec_out_vec    (he_vec_vec)
+        .vec_out_valid  (colgen_he_vec_valid),
+        .vec_out_col    (colgen_he_vec_col),
+        .vec_out_block  (colgen_he_vec_block),
+        .vec_out_vec    (colgen_he_vec_vec)
     );
 
-    wire unused_he_outputs = ^{he_vec_valid, he_vec_col, he_vec_block};
-    wire unused_hx_outputs = ^{unused_hx_lane_valid, unused_hx_lane_col, unused_hx_lane_block};
+    wire colgen_unused_he_outputs = ^{colgen_he_vec_valid, colgen_he_vec_col, colgen_he_vec_block};
+    wire colgen_unused_hx_outputs = ^{colgen_unused_hx_lane_valid, colgen_unused_hx_lane_col, colgen_unused_hx_lane_block};
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            he_clear_q <= {DEPTH{1'b0}};
-            he_busy_q  <= {DEPTH{1'b0}};
-            he_sum_q   <= {MAX_ROWS{1'b0}};
+            colgen_he_clear_q <= {DEPTH{1'b0}};
+            colgen_he_busy_q  <= {DEPTH{1'b0}};
+            colgen_he_sum_q   <= {MAX_ROWS{1'b0}};
         end else begin
-            he_clear_q <= {he_clear_q[DEPTH-1:1], out_he_clear};
-            he_busy_q  <= {he_busy_q[DEPTH-1:1], out_he_clear || out_he_valid};
-            if (he_busy_q[DEPTH]) begin
-                he_sum_q <= (he_clear_q[DEPTH] ? {MAX_ROWS{1'b0}} : he_sum_q) ^ he_vec_vec;
+            colgen_he_clear_q <= {colgen_he_clear_q[DEPTH-1:1], out_he_clear};
+            colgen_he_busy_q  <= {colgen_he_busy_q[DEPTH-1:1], out_he_clear || out_he_valid};
+            if (colgen_he_busy_q[DEPTH]) begin
+                colgen_he_sum_q <= (colgen_he_clear_q[DEPTH] ? {MAX_ROWS{1'b0}} : colgen_he_sum_q) ^ colgen_he_vec_vec;
             end
         end
     end
 
-    assign colgen_he      = he_sum_q;
-    assign colgen_he_busy = out_he_clear || out_he_valid || (|he_busy_q);
+    assign colgen_he      = colgen_he_sum_q;
+    assign colgen_he_busy = out_he_clear || out_he_valid || (|colgen_he_busy_q);
 
 endmodule

@@ -62,12 +62,12 @@ module ajk_osd_elim #(
     wire    [       ROWS-1:0] elim_stage_in_valid;
     wire    [       ROWS-1:0] elim_stage_in_synd;
     wire    [       ROWS-1:0] elim_capture;
-    wire    [       ROWS-1:0] chain_valid;
-    wire    [       ROWS-1:0] chain_synd;
-    wire    [  ROWS*ROWS-1:0] chain_vec;
-    wire    [     TAGS_W-1:0] chain_tag;
-    wire    [ROWS*COLS_W-1:0] chain_index;
-    wire    [ROWS*COST_W-1:0] chain_cost;
+    wire    [       ROWS-1:0] elim_chain_valid;
+    wire    [       ROWS-1:0] elim_chain_synd;
+    wire    [  ROWS*ROWS-1:0] elim_chain_vec;
+    wire    [     TAGS_W-1:0] elim_chain_tag;
+    wire    [ROWS*COLS_W-1:0] elim_chain_index;
+    wire    [ROWS*COST_W-1:0] elim_chain_cost;
     wire    [  ROWS*ROWS-1:0] elim_pivot_vec;
     wire    [  ROWS*ROWS-1:0] elim_pivot_check;
     wire    [     TAGS_W-1:0] elim_pivot_tag;
@@ -75,15 +75,15 @@ module ajk_osd_elim #(
     // STAGES INSIDE THE CODE
     // A beat is dropped after stage cfg_rows - 1, where it has left, so that
     // a larger row count of a later configuration never lets it leave again.
-    reg     [       ROWS-1:0] chain_live_q;
+    reg     [       ROWS-1:0] elim_chain_live_q;
     integer                   live_index;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            chain_live_q <= {ROWS{1'b0}};
+            elim_chain_live_q <= {ROWS{1'b0}};
         end else begin
             for (live_index = 0; live_index < ROWS; live_index = live_index + 1) begin
-                chain_live_q[live_index] <= ({24'd0, cfg_rows} > live_index);
+                elim_chain_live_q[live_index] <= ({24'd0, cfg_rows} > live_index);
             end
         end
     end
@@ -93,31 +93,31 @@ module ajk_osd_elim #(
         for (stage = 0; stage < ROWS; stage = stage + 1) begin : g_stage
             localparam integer TAG_IN_W = (stage > 0) ? stage : 1;
 
-            wire                in_valid;
-            wire                in_synd;
-            wire [    ROWS-1:0] in_vec;
-            wire [TAG_IN_W-1:0] in_tag;
-            wire [  COLS_W-1:0] in_index;
-            wire [  COST_W-1:0] in_cost;
+            wire                elim_in_valid;
+            wire                elim_in_synd;
+            wire [    ROWS-1:0] elim_in_vec;
+            wire [TAG_IN_W-1:0] elim_in_tag;
+            wire [  COLS_W-1:0] elim_in_index;
+            wire [  COST_W-1:0] elim_in_cost;
 
             if (stage == 0) begin : g_head
-                assign in_valid = colgen_col_valid && chain_live_q[0];
-                assign in_synd  = colgen_col_synd;
-                assign in_vec   = colgen_col_vec;
-                assign in_tag   = 1'b0;
-                assign in_index = colgen_col_index;
-                assign in_cost  = colgen_col_cost;
+                assign elim_in_valid = colgen_col_valid && elim_chain_live_q[0];
+                assign elim_in_synd  = colgen_col_synd;
+                assign elim_in_vec   = colgen_col_vec;
+                assign elim_in_tag   = 1'b0;
+                assign elim_in_index = colgen_col_index;
+                assign elim_in_cost  = colgen_col_cost;
             end else begin : g_link
-                assign in_valid = chain_valid[stage-1] && chain_live_q[stage];
-                assign in_synd  = chain_synd[stage-1];
-                assign in_vec   = chain_vec[ROWS*(stage-1)+:ROWS];
-                assign in_tag   = chain_tag[tag_base(stage-1)+:stage];
-                assign in_index = chain_index[COLS_W*(stage-1)+:COLS_W];
-                assign in_cost  = chain_cost[COST_W*(stage-1)+:COST_W];
+                assign elim_in_valid = elim_chain_valid[stage-1] && elim_chain_live_q[stage];
+                assign elim_in_synd  = elim_chain_synd[stage-1];
+                assign elim_in_vec   = elim_chain_vec[ROWS*(stage-1)+:ROWS];
+                assign elim_in_tag   = elim_chain_tag[tag_base(stage-1)+:stage];
+                assign elim_in_index = elim_chain_index[COLS_W*(stage-1)+:COLS_W];
+                assign elim_in_cost  = elim_chain_cost[COST_W*(stage-1)+:COST_W];
             end
 
-            assign elim_stage_in_valid[stage] = in_valid;
-            assign elim_stage_in_synd[stage]  = in_synd;
+            assign elim_stage_in_valid[stage] = elim_in_valid;
+            assign elim_stage_in_synd[stage]  = elim_in_synd;
 
             ajk_osd_elim_stage #(
                 .MAX_ROWS(ROWS),
@@ -127,18 +127,18 @@ module ajk_osd_elim #(
                 .clk              (clk),
                 .rst_n            (rst_n),
                 .elim_clear       (seq_chain_clear),
-                .stage_in_valid   (in_valid),
-                .stage_in_synd    (in_synd),
-                .stage_in_vec     (in_vec),
-                .stage_in_tag     (in_tag),
-                .stage_in_index   (in_index),
-                .stage_in_cost    (in_cost),
-                .stage_out_valid  (chain_valid[stage]),
-                .stage_out_synd   (chain_synd[stage]),
-                .stage_out_vec    (chain_vec[ROWS*stage+:ROWS]),
-                .stage_out_tag    (chain_tag[tag_base(stage)+:stage+1]),
-                .stage_out_index  (chain_index[COLS_W*stage+:COLS_W]),
-                .stage_out_cost   (chain_cost[COST_W*stage+:COST_W]),
+                .stage_in_valid   (elim_in_valid),
+                .stage_in_synd    (elim_in_synd),
+                .stage_in_vec     (elim_in_vec),
+                .stage_in_tag     (elim_in_tag),
+                .stage_in_index   (elim_in_index),
+                .stage_in_cost    (elim_in_cost),
+                .stage_out_valid  (elim_chain_valid[stage]),
+                .stage_out_synd   (elim_chain_synd[stage]),
+                .stage_out_vec    (elim_chain_vec[ROWS*stage+:ROWS]),
+                .stage_out_tag    (elim_chain_tag[tag_base(stage)+:stage+1]),
+                .stage_out_index  (elim_chain_index[COLS_W*stage+:COLS_W]),
+                .stage_out_cost   (elim_chain_cost[COST_W*stage+:COST_W]),
                 .stage_capture    (elim_capture[stage]),
                 .stage_pivot_valid(elim_stage_valid[stage]),
                 .stage_pivot_vec  (elim_pivot_vec[ROWS*stage+:ROWS]),
@@ -151,162 +151,162 @@ module ajk_osd_elim #(
     endgenerate
 
     // The pivot contents reach the checker only.
-    wire unused_pivot_contents = ^{elim_pivot_vec, elim_pivot_check, elim_pivot_tag,
+    wire elim_unused_pivot_contents = ^{elim_pivot_vec, elim_pivot_check, elim_pivot_tag,
                                    elim_stage_in_valid, elim_stage_in_synd, elim_capture};
 
     // EXIT SELECT
     // The stream leaves after stage cfg_rows - 1 through a pick of two
     // registered levels, twelve stages to a group and then the groups.
-    reg [ROWS-1:0] exit_sel_q;
+    reg [ROWS-1:0] elim_exit_sel_q;
     integer sel_index;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            exit_sel_q <= {ROWS{1'b0}};
+            elim_exit_sel_q <= {ROWS{1'b0}};
         end else begin
             for (sel_index = 0; sel_index < ROWS; sel_index = sel_index + 1) begin
-                exit_sel_q[sel_index] <= ({24'd0, cfg_rows} == sel_index + 1);
+                elim_exit_sel_q[sel_index] <= ({24'd0, cfg_rows} == sel_index + 1);
             end
         end
     end
 
-    wire    [         ROWS-1:0] exit_take = exit_sel_q & chain_valid;
+    wire    [         ROWS-1:0] elim_exit_take = elim_exit_sel_q & elim_chain_valid;
 
     // FIRST PICK LEVEL
-    reg     [       GROUPS-1:0] pick_valid_q;
-    reg     [       GROUPS-1:0] pick_synd_q;
-    reg     [  GROUPS*ROWS-1:0] pick_vec_q;
-    reg     [  GROUPS*ROWS-1:0] pick_tag_q;
-    reg     [GROUPS*COLS_W-1:0] pick_index_q;
-    reg     [GROUPS*COST_W-1:0] pick_cost_q;
+    reg     [       GROUPS-1:0] elim_pick_valid_q;
+    reg     [       GROUPS-1:0] elim_pick_synd_q;
+    reg     [  GROUPS*ROWS-1:0] elim_pick_vec_q;
+    reg     [  GROUPS*ROWS-1:0] elim_pick_tag_q;
+    reg     [GROUPS*COLS_W-1:0] elim_pick_index_q;
+    reg     [GROUPS*COST_W-1:0] elim_pick_cost_q;
 
-    reg     [       GROUPS-1:0] pick_valid_next;
-    reg     [       GROUPS-1:0] pick_synd_next;
-    reg     [  GROUPS*ROWS-1:0] pick_vec_next;
-    reg     [  GROUPS*ROWS-1:0] pick_tag_next;
-    reg     [GROUPS*COLS_W-1:0] pick_index_next;
-    reg     [GROUPS*COST_W-1:0] pick_cost_next;
-    reg     [         ROWS-1:0] pick_stage_tag;
+    reg     [       GROUPS-1:0] elim_pick_valid_next;
+    reg     [       GROUPS-1:0] elim_pick_synd_next;
+    reg     [  GROUPS*ROWS-1:0] elim_pick_vec_next;
+    reg     [  GROUPS*ROWS-1:0] elim_pick_tag_next;
+    reg     [GROUPS*COLS_W-1:0] elim_pick_index_next;
+    reg     [GROUPS*COST_W-1:0] elim_pick_cost_next;
+    reg     [         ROWS-1:0] elim_pick_stage_tag;
     integer                     pick_stage;
     integer                     pick_group;
     integer                     tag_bit;
 
     always @(*) begin
-        pick_valid_next = {GROUPS{1'b0}};
-        pick_synd_next  = {GROUPS{1'b0}};
-        pick_vec_next   = {(GROUPS * ROWS) {1'b0}};
-        pick_tag_next   = {(GROUPS * ROWS) {1'b0}};
-        pick_index_next = {(GROUPS * COLS_W) {1'b0}};
-        pick_cost_next  = {(GROUPS * COST_W) {1'b0}};
+        elim_pick_valid_next = {GROUPS{1'b0}};
+        elim_pick_synd_next  = {GROUPS{1'b0}};
+        elim_pick_vec_next   = {(GROUPS * ROWS) {1'b0}};
+        elim_pick_tag_next   = {(GROUPS * ROWS) {1'b0}};
+        elim_pick_index_next = {(GROUPS * COLS_W) {1'b0}};
+        elim_pick_cost_next  = {(GROUPS * COST_W) {1'b0}};
         for (pick_stage = 0; pick_stage < ROWS; pick_stage = pick_stage + 1) begin
             pick_group = pick_stage / GROUP;
-            pick_stage_tag = {ROWS{1'b0}};
+            elim_pick_stage_tag = {ROWS{1'b0}};
             for (tag_bit = 0; tag_bit <= pick_stage; tag_bit = tag_bit + 1) begin
-                pick_stage_tag[tag_bit] = chain_tag[tag_base(pick_stage)+tag_bit];
+                elim_pick_stage_tag[tag_bit] = elim_chain_tag[tag_base(pick_stage)+tag_bit];
             end
-            pick_valid_next[pick_group] = pick_valid_next[pick_group] | exit_take[pick_stage];
-            pick_synd_next[pick_group] = pick_synd_next[pick_group] |
-                (exit_take[pick_stage] & chain_synd[pick_stage]);
-            pick_vec_next[ROWS*pick_group+:ROWS] = pick_vec_next[ROWS*pick_group+:ROWS] |
-                ({ROWS{exit_take[pick_stage]}} & chain_vec[ROWS*pick_stage+:ROWS]);
-            pick_tag_next[ROWS*pick_group+:ROWS] = pick_tag_next[ROWS*pick_group+:ROWS] |
-                ({ROWS{exit_take[pick_stage]}} & pick_stage_tag);
-            pick_index_next[COLS_W*pick_group+:COLS_W] =
-                pick_index_next[COLS_W*pick_group+:COLS_W] |
-                ({COLS_W{exit_take[pick_stage]}} & chain_index[COLS_W*pick_stage+:COLS_W]);
-            pick_cost_next[COST_W*pick_group+:COST_W] = pick_cost_next[COST_W*pick_group+:COST_W] |
-                ({COST_W{exit_take[pick_stage]}} & chain_cost[COST_W*pick_stage+:COST_W]);
+            elim_pick_valid_next[pick_group] = elim_pick_valid_next[pick_group] | elim_exit_take[pick_stage];
+            elim_pick_synd_next[pick_group] = elim_pick_synd_next[pick_group] |
+                (elim_exit_take[pick_stage] & elim_chain_synd[pick_stage]);
+            elim_pick_vec_next[ROWS*pick_group+:ROWS] = elim_pick_vec_next[ROWS*pick_group+:ROWS] |
+                ({ROWS{elim_exit_take[pick_stage]}} & elim_chain_vec[ROWS*pick_stage+:ROWS]);
+            elim_pick_tag_next[ROWS*pick_group+:ROWS] = elim_pick_tag_next[ROWS*pick_group+:ROWS] |
+                ({ROWS{elim_exit_take[pick_stage]}} & elim_pick_stage_tag);
+            elim_pick_index_next[COLS_W*pick_group+:COLS_W] =
+                elim_pick_index_next[COLS_W*pick_group+:COLS_W] |
+                ({COLS_W{elim_exit_take[pick_stage]}} & elim_chain_index[COLS_W*pick_stage+:COLS_W]);
+            elim_pick_cost_next[COST_W*pick_group+:COST_W] = elim_pick_cost_next[COST_W*pick_group+:COST_W] |
+                ({COST_W{elim_exit_take[pick_stage]}} & elim_chain_cost[COST_W*pick_stage+:COST_W]);
         end
     end
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            pick_valid_q <= {GROUPS{1'b0}};
-            pick_synd_q  <= {GROUPS{1'b0}};
+            elim_pick_valid_q <= {GROUPS{1'b0}};
+            elim_pick_synd_q  <= {GROUPS{1'b0}};
         end else if (seq_chain_clear) begin
-            pick_valid_q <= {GROUPS{1'b0}};
-            pick_synd_q  <= {GROUPS{1'b0}};
+            elim_pick_valid_q <= {GROUPS{1'b0}};
+            elim_pick_synd_q  <= {GROUPS{1'b0}};
         end else begin
-            pick_valid_q <= pick_valid_next;
-            pick_synd_q  <= pick_synd_next;
+            elim_pick_valid_q <= elim_pick_valid_next;
+            elim_pick_synd_q  <= elim_pick_synd_next;
         end
     end
 
     always @(posedge clk) begin
-        pick_vec_q   <= pick_vec_next;
-        pick_tag_q   <= pick_tag_next;
-        pick_index_q <= pick_index_next;
-        pick_cost_q  <= pick_cost_next;
+        elim_pick_vec_q   <= elim_pick_vec_next;
+        elim_pick_tag_q   <= elim_pick_tag_next;
+        elim_pick_index_q <= elim_pick_index_next;
+        elim_pick_cost_q  <= elim_pick_cost_next;
     end
 
     // SECOND PICK LEVEL
     // Only the selected group is nonzero, so the groups are ORed.
-    reg                  out_valid_q;
-    reg                  out_synd_q;
-    reg     [  ROWS-1:0] out_vec_q;
-    reg     [  ROWS-1:0] out_tag_q;
-    reg     [COLS_W-1:0] out_index_q;
-    reg     [COST_W-1:0] out_cost_q;
+    reg                  elim_out_valid_q;
+    reg                  elim_out_synd_q;
+    reg     [  ROWS-1:0] elim_out_vec_q;
+    reg     [  ROWS-1:0] elim_out_tag_q;
+    reg     [COLS_W-1:0] elim_out_index_q;
+    reg     [COST_W-1:0] elim_out_cost_q;
 
-    reg     [  ROWS-1:0] out_vec_next;
-    reg     [  ROWS-1:0] out_tag_next;
-    reg     [COLS_W-1:0] out_index_next;
-    reg     [COST_W-1:0] out_cost_next;
+    reg     [  ROWS-1:0] elim_out_vec_next;
+    reg     [  ROWS-1:0] elim_out_tag_next;
+    reg     [COLS_W-1:0] elim_out_index_next;
+    reg     [COST_W-1:0] elim_out_cost_next;
     integer              out_group;
 
     always @(*) begin
-        out_vec_next   = {ROWS{1'b0}};
-        out_tag_next   = {ROWS{1'b0}};
-        out_index_next = {COLS_W{1'b0}};
-        out_cost_next  = {COST_W{1'b0}};
+        elim_out_vec_next   = {ROWS{1'b0}};
+        elim_out_tag_next   = {ROWS{1'b0}};
+        elim_out_index_next = {COLS_W{1'b0}};
+        elim_out_cost_next  = {COST_W{1'b0}};
         for (out_group = 0; out_group < GROUPS; out_group = out_group + 1) begin
-            out_vec_next   = out_vec_next | pick_vec_q[ROWS*out_group+:ROWS];
-            out_tag_next   = out_tag_next | pick_tag_q[ROWS*out_group+:ROWS];
-            out_index_next = out_index_next | pick_index_q[COLS_W*out_group+:COLS_W];
-            out_cost_next  = out_cost_next | pick_cost_q[COST_W*out_group+:COST_W];
+            elim_out_vec_next = elim_out_vec_next | elim_pick_vec_q[ROWS*out_group+:ROWS];
+            elim_out_tag_next = elim_out_tag_next | elim_pick_tag_q[ROWS*out_group+:ROWS];
+            elim_out_index_next = elim_out_index_next | elim_pick_index_q[COLS_W*out_group+:COLS_W];
+            elim_out_cost_next = elim_out_cost_next | elim_pick_cost_q[COST_W*out_group+:COST_W];
         end
     end
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            out_valid_q <= 1'b0;
-            out_synd_q  <= 1'b0;
+            elim_out_valid_q <= 1'b0;
+            elim_out_synd_q  <= 1'b0;
         end else if (seq_chain_clear) begin
-            out_valid_q <= 1'b0;
-            out_synd_q  <= 1'b0;
+            elim_out_valid_q <= 1'b0;
+            elim_out_synd_q  <= 1'b0;
         end else begin
-            out_valid_q <= |pick_valid_q;
-            out_synd_q  <= |pick_synd_q;
+            elim_out_valid_q <= |elim_pick_valid_q;
+            elim_out_synd_q  <= |elim_pick_synd_q;
         end
     end
 
     always @(posedge clk) begin
-        out_vec_q   <= out_vec_next;
-        out_tag_q   <= out_tag_next;
-        out_index_q <= out_index_next;
-        out_cost_q  <= out_cost_next;
+        elim_out_vec_q   <= elim_out_vec_next;
+        elim_out_tag_q   <= elim_out_tag_next;
+        elim_out_index_q <= elim_out_index_next;
+        elim_out_cost_q  <= elim_out_cost_next;
     end
 
-    assign elim_out_valid = out_valid_q;
-    assign elim_out_synd  = out_synd_q;
-    assign elim_out_vec   = out_vec_q;
-    assign elim_out_tag   = out_tag_q;
-    assign elim_out_index = out_index_q;
-    assign elim_out_cost  = out_cost_q;
+    assign elim_out_valid = elim_out_valid_q;
+    assign elim_out_synd  = elim_out_synd_q;
+    assign elim_out_vec   = elim_out_vec_q;
+    assign elim_out_tag   = elim_out_tag_q;
+    assign elim_out_index = elim_out_index_q;
+    assign elim_out_cost  = elim_out_cost_q;
 
     // RANK
     // Stages fill in order, so the valid bits are a thermometer and the rank
     // is the position of its top bit plus one.
-    wire    [    ROWS:0] rank_thermometer = {1'b0, elim_stage_valid};
+    wire    [    ROWS:0] elim_rank_thermometer = {1'b0, elim_stage_valid};
     integer              rank_stage;
-    reg     [RANK_W-1:0] rank_value;
+    reg     [RANK_W-1:0] elim_rank_value;
 
     always @(*) begin
         elim_rank = {RANK_W{1'b0}};
         for (rank_stage = 0; rank_stage < ROWS; rank_stage = rank_stage + 1) begin
-            rank_value = rank_stage[RANK_W-1:0] + 1'b1;
-            if (rank_thermometer[rank_stage] && !rank_thermometer[rank_stage+1]) begin
-                elim_rank = elim_rank | rank_value;
+            elim_rank_value = rank_stage[RANK_W-1:0] + 1'b1;
+            if (elim_rank_thermometer[rank_stage] && !elim_rank_thermometer[rank_stage+1]) begin
+                elim_rank = elim_rank | elim_rank_value;
             end
         end
     end

@@ -98,112 +98,112 @@ module ajk_osd_out #(
     // MAPPING WALK
     // The chosen pivots are walked lowest first, one a cycle, clearing each
     // as it goes. The two non-pivot columns follow.
-    reg [R-1:0] walk_bits_q;
-    reg walk_n1_valid_q;
-    reg [COL_W-1:0] walk_n1_col_q;
-    reg walk_n2_valid_q;
-    reg [COL_W-1:0] walk_n2_col_q;
-    wire walk_any = |walk_bits_q;
-    wire               walk_issue = (out_state_q == STATE_MAP) &&
-        (walk_any || walk_n1_valid_q || walk_n2_valid_q);
-    wire walk_end = (out_state_q == STATE_MAP) && !walk_issue;
+    reg [R-1:0] out_walk_bits_q;
+    reg out_walk_n1_valid_q;
+    reg [COL_W-1:0] out_walk_n1_col_q;
+    reg out_walk_n2_valid_q;
+    reg [COL_W-1:0] out_walk_n2_col_q;
+    wire out_walk_any = |out_walk_bits_q;
+    wire               out_walk_issue = (out_state_q == STATE_MAP) &&
+        (out_walk_any || out_walk_n1_valid_q || out_walk_n2_valid_q);
+    wire out_walk_end = (out_state_q == STATE_MAP) && !out_walk_issue;
 
-    // lowest set bit by a parallel prefix OR of the bits below each position
-    wire [R-1:0] walk_lowest;
+    // lowest set bit by a parallel prefix OR of the bits out_below each position
+    wire [R-1:0] out_walk_lowest;
 
     genvar level;
     generate
         for (level = 0; level <= PREFIX_LEVELS; level = level + 1) begin : g_prefix
-            wire [R-1:0] below;
+            wire [R-1:0] out_below;
 
             if (level == 0) begin : g_shift
                 if (R > 1) begin : g_wide
-                    assign below = {walk_bits_q[R-2:0], 1'b0};
+                    assign out_below = {out_walk_bits_q[R-2:0], 1'b0};
                 end else begin : g_one
-                    assign below = 1'b0;
+                    assign out_below = 1'b0;
                 end
             end else begin : g_or
                 localparam integer SPAN = 1 << (level - 1);
 
                 if (SPAN < R) begin : g_reach
-                    assign below = g_prefix[level-1].below |
-                        {g_prefix[level-1].below[R-SPAN-1:0], {SPAN{1'b0}}};
+                    assign out_below = g_prefix[level-1].out_below |
+                        {g_prefix[level-1].out_below[R-SPAN-1:0], {SPAN{1'b0}}};
                 end else begin : g_pass
-                    assign below = g_prefix[level-1].below;
+                    assign out_below = g_prefix[level-1].out_below;
                 end
             end
         end
     endgenerate
 
-    assign walk_lowest = walk_bits_q & ~g_prefix[PREFIX_LEVELS].below;
+    assign out_walk_lowest = out_walk_bits_q & ~g_prefix[PREFIX_LEVELS].out_below;
 
     // PICK AND COLUMN STAGES
-    reg                 pick_valid_q;
-    reg                 pick_direct_q;  // a non-pivot column, no stage lookup
-    reg     [    R-1:0] pick_onehot_q;
-    reg     [COL_W-1:0] pick_col_q;
-    reg                 map_valid_q;
-    reg     [COL_W-1:0] map_col_q;
-    reg     [COL_W-1:0] pick_stage_col;
+    reg                 out_pick_valid_q;
+    reg                 out_pick_direct_q;  // a non-pivot column, no stage lookup
+    reg     [    R-1:0] out_pick_onehot_q;
+    reg     [COL_W-1:0] out_pick_col_q;
+    reg                 out_map_valid_q;
+    reg     [COL_W-1:0] out_map_col_q;
+    reg     [COL_W-1:0] out_pick_stage_col;
     integer             stage;
 
     always @(*) begin
-        pick_stage_col = {COL_W{1'b0}};
+        out_pick_stage_col = {COL_W{1'b0}};
         for (stage = 0; stage < R; stage = stage + 1) begin
-            pick_stage_col = pick_stage_col |
-                (elim_stage_col[stage*COL_W+:COL_W] & {COL_W{pick_onehot_q[stage]}});
+            out_pick_stage_col = out_pick_stage_col |
+                (elim_stage_col[stage*COL_W+:COL_W] & {COL_W{out_pick_onehot_q[stage]}});
         end
     end
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            pick_valid_q <= 1'b0;
-            map_valid_q  <= 1'b0;
+            out_pick_valid_q <= 1'b0;
+            out_map_valid_q  <= 1'b0;
         end else begin
-            pick_valid_q <= walk_issue;
-            map_valid_q  <= pick_valid_q;
+            out_pick_valid_q <= out_walk_issue;
+            out_map_valid_q  <= out_pick_valid_q;
         end
     end
 
     always @(posedge clk) begin
         if (out_take) begin
-            walk_bits_q     <= sweep_bits;
-            walk_n1_valid_q <= sweep_n1_valid;
-            walk_n1_col_q   <= sweep_n1_col;
-            walk_n2_valid_q <= sweep_n2_valid;
-            walk_n2_col_q   <= sweep_n2_col;
-        end else if (walk_issue) begin
-            if (walk_any) begin
-                walk_bits_q <= walk_bits_q & ~walk_lowest;
-            end else if (walk_n1_valid_q) begin
-                walk_n1_valid_q <= 1'b0;
+            out_walk_bits_q     <= sweep_bits;
+            out_walk_n1_valid_q <= sweep_n1_valid;
+            out_walk_n1_col_q   <= sweep_n1_col;
+            out_walk_n2_valid_q <= sweep_n2_valid;
+            out_walk_n2_col_q   <= sweep_n2_col;
+        end else if (out_walk_issue) begin
+            if (out_walk_any) begin
+                out_walk_bits_q <= out_walk_bits_q & ~out_walk_lowest;
+            end else if (out_walk_n1_valid_q) begin
+                out_walk_n1_valid_q <= 1'b0;
             end else begin
-                walk_n2_valid_q <= 1'b0;
+                out_walk_n2_valid_q <= 1'b0;
             end
         end
 
-        if (walk_issue) begin
-            pick_direct_q <= !walk_any;
-            pick_onehot_q <= walk_lowest;
-            pick_col_q    <= walk_n1_valid_q ? walk_n1_col_q : walk_n2_col_q;
+        if (out_walk_issue) begin
+            out_pick_direct_q <= !out_walk_any;
+            out_pick_onehot_q <= out_walk_lowest;
+            out_pick_col_q    <= out_walk_n1_valid_q ? out_walk_n1_col_q : out_walk_n2_col_q;
         end
 
-        if (pick_valid_q) begin
-            map_col_q <= pick_direct_q ? pick_col_q : pick_stage_col;
+        if (out_pick_valid_q) begin
+            out_map_col_q <= out_pick_direct_q ? out_pick_col_q : out_pick_stage_col;
         end
     end
 
     // RESIDUAL POPCOUNT
-    reg [GROUPS*8-1:0] count_diff_q;
-    reg [GROUPS*4-1:0] count_group_q;
-    reg [PARTS*RESID_W-1:0] count_part_q;
-    reg [3:0] count_valid_q;
-    wire [GROUPS*8-1:0] count_diff;
-    reg [GROUPS*4-1:0] count_group;
-    reg [PARTS*RESID_W-1:0] count_part;
-    reg [RESID_W-1:0] count_total;
-    wire                     count_start = (out_state_q == STATE_DRAIN) && !pick_valid_q &&
-        !map_valid_q && !colgen_he_busy;
+    reg [GROUPS*8-1:0] out_count_diff_q;
+    reg [GROUPS*4-1:0] out_count_group_q;
+    reg [PARTS*RESID_W-1:0] out_count_part_q;
+    reg [3:0] out_count_valid_q;
+    wire [GROUPS*8-1:0] out_count_diff;
+    reg [GROUPS*4-1:0] out_count_group;
+    reg [PARTS*RESID_W-1:0] out_count_part;
+    reg [RESID_W-1:0] out_count_total;
+    wire                     out_count_start = (out_state_q == STATE_DRAIN) && !out_pick_valid_q &&
+        !out_map_valid_q && !colgen_he_busy;
     integer bit_index;
     integer group;
     integer part;
@@ -215,46 +215,46 @@ module ajk_osd_out #(
             localparam [AJK_OSD_ROWS_W-1:0] ROW_AT = row;
 
             if (row < R) begin : g_row
-                assign count_diff[row] = (colgen_he[row] ^ seq_syndrome[row]) && (ROW_AT < cfg_rows);
+                assign out_count_diff[row] = (colgen_he[row] ^ seq_syndrome[row]) && (ROW_AT < cfg_rows);
             end else begin : g_pad
-                assign count_diff[row] = 1'b0;
+                assign out_count_diff[row] = 1'b0;
             end
         end
     endgenerate
 
     always @(*) begin
-        count_group = {(GROUPS * 4) {1'b0}};
+        out_count_group = {(GROUPS * 4) {1'b0}};
         for (group = 0; group < GROUPS; group = group + 1) begin
             for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
-                count_group[group*4+:4] = count_group[group*4+:4] +
-                    {3'd0, count_diff_q[group*8+bit_index]};
+                out_count_group[group*4+:4] = out_count_group[group*4+:4] +
+                    {3'd0, out_count_diff_q[group*8+bit_index]};
             end
         end
 
-        count_part = {(PARTS * RESID_W) {1'b0}};
+        out_count_part = {(PARTS * RESID_W) {1'b0}};
         for (group = 0; group < GROUPS; group = group + 1) begin
-            count_part[(group/6)*RESID_W+:RESID_W] = count_part[(group/6)*RESID_W+:RESID_W] +
-                {{(RESID_W - 4) {1'b0}}, count_group_q[group*4+:4]};
+            out_count_part[(group/6)*RESID_W+:RESID_W] = out_count_part[(group/6)*RESID_W+:RESID_W] +
+                {{(RESID_W - 4) {1'b0}}, out_count_group_q[group*4+:4]};
         end
 
-        count_total = {RESID_W{1'b0}};
+        out_count_total = {RESID_W{1'b0}};
         for (part = 0; part < PARTS; part = part + 1) begin
-            count_total = count_total + count_part_q[part*RESID_W+:RESID_W];
+            out_count_total = out_count_total + out_count_part_q[part*RESID_W+:RESID_W];
         end
     end
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            count_valid_q <= 4'd0;
+            out_count_valid_q <= 4'd0;
         end else begin
-            count_valid_q <= {count_valid_q[2:0], count_start};
+            out_count_valid_q <= {out_count_valid_q[2:0], out_count_start};
         end
     end
 
     always @(posedge clk) begin
-        if (count_valid_q[0]) count_diff_q <= count_diff;
-        if (count_valid_q[1]) count_group_q <= count_group;
-        if (count_valid_q[2]) count_part_q <= count_part;
+        if (out_count_valid_q[0]) out_count_diff_q <= out_count_diff;
+        if (out_count_valid_q[1]) out_count_group_q <= out_count_group;
+        if (out_count_valid_q[2]) out_count_part_q <= out_count_part;
     end
 
     // JOB CONTROL
@@ -302,17 +302,17 @@ module ajk_osd_out #(
                     end
                 end
                 STATE_MAP: begin
-                    if (walk_end) out_state_q <= STATE_DRAIN;
+                    if (out_walk_end) out_state_q <= STATE_DRAIN;
                 end
                 STATE_DRAIN: begin
-                    if (count_start) out_state_q <= STATE_COUNT;
+                    if (out_count_start) out_state_q <= STATE_COUNT;
                 end
                 STATE_COUNT: begin
-                    if (count_valid_q[3]) begin
+                    if (out_count_valid_q[3]) begin
                         out_state_q  <= STATE_RESULT;
                         out_done_q   <= 1'b1;
-                        out_resid_q  <= count_total;
-                        out_solved_q <= (count_total == {RESID_W{1'b0}});
+                        out_resid_q  <= out_count_total;
+                        out_solved_q <= (out_count_total == {RESID_W{1'b0}});
                     end
                 end
                 STATE_RESULT: begin
@@ -332,7 +332,7 @@ module ajk_osd_out #(
             always @(posedge clk) begin
                 if (out_cmd_take) begin
                     out_corr_q[column] <= out_cmd_bypass && order_rec_hard[column];
-                end else if (map_valid_q && (map_col_q == COL_AT)) begin
+                end else if (out_map_valid_q && (out_map_col_q == COL_AT)) begin
                     out_corr_q[column] <= 1'b1;
                 end
             end
@@ -359,8 +359,8 @@ module ajk_osd_out #(
     assign out_done       = out_done_q;
     assign out_sweep_take = out_take;
     assign out_he_clear   = out_take;
-    assign out_he_valid   = map_valid_q;
-    assign out_he_col     = map_col_q;
+    assign out_he_valid   = out_map_valid_q;
+    assign out_he_col     = out_map_col_q;
     assign out_res_valid  = (out_state_q == STATE_RESULT);
     assign out_res_status = out_status;
     assign out_res_corr   = out_corr_q;

@@ -238,6 +238,6 @@ bind ajk_osd_colgen ajk_osd_colgen_checker #(
     .out_he_col       (out_he_col),
     .colgen_he        (colgen_he),
     .colgen_he_busy   (colgen_he_busy),
-    .hx_lane_vec      (hx_lane_vec),
-    .he_vec_vec       (he_vec_vec)
+    .hx_lane_vec      (colgen_hx_lane_vec),
+    .he_vec_vec       (colgen_he_vec_vec)
 );

@@ -199,8 +199,8 @@ bind ajk_osd_sweep ajk_osd_sweep_checker #(
     .sweep_e0_q      (sweep_e0_q),
     .sweep_n1_cost   (sweep_n1_cost),
     .sweep_n2_cost   (sweep_n2_cost),
-    .single_read     (single_read),
-    .single_addr_full(single_addr_full),
-    .pair_issue_q    (pair_issue_q),
-    .pair_count      (pair_count)
+    .single_read     (sweep_single_read),
+    .single_addr_full(sweep_single_addr_full),
+    .pair_issue_q    (sweep_pair_issue_q),
+    .pair_count      (sweep_pair_count)
 );
