@@ -1,20 +1,32 @@
 #!/usr/bin/env bash
 # Draws mutant lines from the RTL units and appends their rows to mutants.tsv.
-# Usage: draw.sh COUNT SEED_NAME [CONTROL_COUNT]
+# Usage: draw.sh COUNT SEED_NAME [CONTROL_COUNT] [BLOCK]
 # Half the rows come from control units and half from datapath units, unless CONTROL_COUNT
 # gives the control share, so that a table that lost rows can be brought back to even halves.
+# BLOCK is decoder (the default) or osd, the post-processor.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 count=${1:?count}
 seed_name=${2:?seed name}
+block=${4:-decoder}
 table=dv/mutants/mutants.tsv
 
 # Shared arithmetic modules count as datapath. The RAM wrapper, the reset synchronizer and the
-# top-level wiring are left out.
-control_files=$(ls rtl/ajk_host*.v rtl/ajk_seq*.v)
-datapath_files=$(ls rtl/ajk_msg*.v rtl/ajk_shift.v rtl/ajk_vnu*.v rtl/ajk_cnu*.v \
-    rtl/ajk_boxplus.v rtl/ajk_maxstar.v rtl/ajk_corr.v rtl/ajk_clu*.v rtl/ajk_out*.v)
+# top-level wiring are left out. The post-processor's order banks count as control, because
+# most of their lines steer the banks and the issue.
+case $block in
+    decoder)
+        control_files=$(ls rtl/ajk_host*.v rtl/ajk_seq*.v)
+        datapath_files=$(ls rtl/ajk_msg*.v rtl/ajk_shift.v rtl/ajk_vnu*.v rtl/ajk_cnu*.v \
+            rtl/ajk_boxplus.v rtl/ajk_maxstar.v rtl/ajk_corr.v rtl/ajk_clu*.v rtl/ajk_out*.v) ;;
+    osd)
+        control_files=$(ls rtl/ajk_osd_host*.v rtl/ajk_osd_seq*.v rtl/ajk_osd_order*.v)
+        datapath_files=$(ls rtl/ajk_osd_colgen*.v rtl/ajk_osd_elim*.v rtl/ajk_osd_sweep*.v \
+            rtl/ajk_osd_out*.v) ;;
+    *)
+        echo "unknown block $block"; exit 1 ;;
+esac
 
 # OPERATORS as old@new, tried in this order from a position chosen by the line number
 operators=(
@@ -72,6 +84,14 @@ mutate() {
 # TEST that each unit's mutants run against, refined by hand in the table before the first run
 catching_test() {
     case $1 in
+        rtl/ajk_osd_host_commit*) echo commit_rules:osd_small ;;
+        rtl/ajk_osd_host_regs*)   echo reg_access:osd_small ;;
+        rtl/ajk_osd_host_synd*)   echo packet_errors:osd_small ;;
+        rtl/ajk_osd_host_soft*)   echo packet_errors:osd_small ;;
+        rtl/ajk_osd_host_result*) echo output_backpressure:osd_small ;;
+        rtl/ajk_osd_seq*)         echo pairing_recovery:osd_small ;;
+        rtl/ajk_osd_order*)       echo order_ties:osd_small ;;
+        rtl/ajk_osd_*)            echo decode_random_codes:osd_small ;;
         rtl/ajk_host_commit*) echo commit_rules ;;
         rtl/ajk_host_regs*)   echo reg_access ;;
         rtl/ajk_host_input*)  echo packet_errors ;;

@@ -5,7 +5,8 @@
 #                                             or else those of its verdict)
 #
 # The test column names a test of dv/tests/tests.list, run on its seed from the list in the
-# default build, or in the build named after a colon (decode_gross:no_cluster). verdicts.tsv
+# default build, or in the build named after a colon (decode_gross:no_cluster). A post-processor
+# build (osd, osd_small) names a test of dv/osd/tests.list instead. verdicts.tsv
 # gives every survivor its verdict and reason. An "equivalent" row has its proof run here
 # by prove.py, on the parameters of its proof column, and passes only when that proof passes.
 # At most two rows may be "waived". An "open" row has neither a test, a proof nor a waiver; it
@@ -29,8 +30,14 @@ waiver_limit=2
 simulate() {
     local dir=$1 test=$2 seed=$3 build=$4 status=0
     cd "$dir"
-    timeout "$MUTANTS_TIMEOUT" make --no-print-directory dv-run TEST="$test" SEED="$seed" \
-        DV_BUILD="$build" BUILD=out > sim.log 2>&1 || status=$?
+    case $build in
+        osd | osd_small)
+            timeout "$MUTANTS_TIMEOUT" make --no-print-directory osd-run TEST="$test" SEED="$seed" \
+                OSD_BUILD="$build" BUILD=out > sim.log 2>&1 || status=$? ;;
+        *)
+            timeout "$MUTANTS_TIMEOUT" make --no-print-directory dv-run TEST="$test" SEED="$seed" \
+                DV_BUILD="$build" BUILD=out > sim.log 2>&1 || status=$? ;;
+    esac
     echo "$status" > sim.status
 }
 export -f simulate
@@ -64,12 +71,17 @@ prepare() {
 }
 
 # The first seed of the test in the list whose builds include the build. "all" names the three
-# shipped builds only.
+# shipped builds only, or both post-processor builds in its own list.
 list_seed() {
-    awk -v test="$1" -v build="$2" '
-        $1 == test && (($4 == "all" && index(",default,no_cluster,no_soft,", "," build ",")) ||
+    local list=$root/dv/tests/tests.list all=",default,no_cluster,no_soft,"
+    if [[ $2 == osd || $2 == osd_small ]]; then
+        list=$root/dv/osd/tests.list
+        all=",osd,osd_small,"
+    fi
+    awk -v test="$1" -v build="$2" -v all="$all" '
+        $1 == test && (($4 == "all" && index(all, "," build ",")) ||
                        index("," $4 ",", "," build ",")) { print $3; exit }
-    ' "$root/dv/tests/tests.list"
+    ' "$list"
 }
 
 # Replaces the line when it still reads the old text, or the one line elsewhere in the file
@@ -166,7 +178,7 @@ outcome() {
     local dir=$1 test=$2 status
     status=$(cat "$dir/sim.status")
     if [[ $status == 124 ]]; then echo "timed out"
-    elif ! grep -q "^TEST $test, cluster engine" "$dir/sim.log"; then echo "not built"
+    elif ! grep -qE "^TEST $test, (cluster engine|MAX_ROWS)" "$dir/sim.log"; then echo "not built"
     elif [[ $status == 0 ]] && grep -q "^TEST PASSED $test\$" "$dir/sim.log"; then echo survived
     elif [[ $status != 0 ]] && grep -qE "TEST FAILED|ERROR" "$dir/sim.log"; then echo killed
     else echo "no verdict"
