@@ -32,6 +32,12 @@ class ajk_osd_scoreboard;
   int pair_choices;  // or a pair
   int unsolved_results;
 
+  // The block compares a record only once the core holds no job. The predictor decides at
+  // once, which gives the same outcome while a record's own packet comes before it. A test
+  // that sends a packet after its record, while it knows the core to be busy, holds the
+  // decisions until that packet is in.
+  bit defer_pairing;
+
   // flow control
   bit enable_off;  // ENABLE is certainly 0
   bit synd_in_packet;
@@ -166,6 +172,7 @@ class ajk_osd_scoreboard;
 
   // PAIRING
   local function void decide();
+    if (defer_pairing) return;
     while (records.size() != 0 && fifo.size() != 0) begin
       ajk_osd_packet record = records[0];
       int match = -1;

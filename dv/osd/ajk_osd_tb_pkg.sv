@@ -84,6 +84,10 @@ package ajk_osd_tb_pkg;
         ajk_osd_test_pairing_recovery test = new(env);
         return test;
       end
+      "pairing_core_busy": begin
+        ajk_osd_test_pairing_core_busy test = new(env);
+        return test;
+      end
       "fifo_full": begin
         ajk_osd_test_fifo_full test = new(env);
         return test;

@@ -174,6 +174,76 @@ class ajk_osd_test_pairing_recovery extends ajk_osd_test;
   endtask
 endclass
 
+// A record that completes while a job runs is compared with the FIFO only once the core holds
+// no job, so a packet of its tag that arrives in the meantime is paired with it, and the
+// packet before it, whose record was lost, is retired.
+class ajk_osd_test_pairing_core_busy extends ajk_osd_test;
+  function new(ajk_osd_env env);
+    super.new("pairing_core_busy", env);
+  endfunction
+
+  virtual task body();
+    ajk_osd_config cfg = full_search(max_code("busy_code"));
+    int first;
+    env.program_ok(cfg);
+    first = env.sb.finished.size();
+    for (int round = 0; round < 3; round++) begin
+      ajk_osd_packet synds[$];
+      ajk_osd_packet softs[$];
+      ajk_osd_expect running;
+      ajk_osd_packet late;
+      // job J runs; x lost its record; y's record comes before its packet
+      add_random_job(cfg, 40_000, synds, softs);
+      add_random_job(cfg, 40_000, synds, softs);
+      add_random_job(cfg, 40_000, synds, softs);
+      env.wait_drained();
+      env.res_mon.ready_pct = 100;
+      env.send_packet(synds[0]);
+      env.send_packet(synds[1]);
+      env.send_packet(softs[0], -1, 1);
+      env.wait_cycles(1);
+      running = env.sb.expected[$];
+      env.sb.defer_pairing = 1;
+      softs[2].after = null;
+      env.send_packet(softs[2], -1, 1);
+      env.wait_cycles(5);
+      env.send_packet(synds[2], -1, 1);
+      late = synds[2];
+      env.wait_cycles(1);
+      env.sb.defer_pairing = 0;
+      synds.delete();
+      softs.delete();
+      for (int n = 0; n < 2; n++) add_random_job(cfg, 40_000, synds, softs);
+      run(synds, softs);
+      env.res_mon.ready_pct = 70;
+
+      // The running job must have held the core until the late packet was in: its last result
+      // beat comes some cycles after the core is free.
+      if (running.error != AJK_OSD_JOB_OK || running.result_cycle < late.last_beat_cycle + 20)
+        fail($sformatf(
+             "%s ended at %0d, before the late packet at %0d, so the case was not reached",
+             running.text(),
+             running.result_cycle,
+             late.last_beat_cycle
+             ));
+    end
+    if (results_with_error(
+            first, AJK_OSD_JOB_UNPAIRED_SOFT
+        ) != 0 || results_with_error(
+            first, AJK_OSD_JOB_UNPAIRED_SYND
+        ) != 3)
+      fail($sformatf(
+           "%0d UNPAIRED_SOFT and %0d UNPAIRED_SYND results, expected 0 and 3",
+           results_with_error(
+               first, AJK_OSD_JOB_UNPAIRED_SOFT
+           ),
+           results_with_error(
+               first, AJK_OSD_JOB_UNPAIRED_SYND
+           )
+           ));
+  endtask
+endclass
+
 // The syndrome FIFO full, both order banks taken, and both under held results.
 class ajk_osd_test_fifo_full extends ajk_osd_test;
   function new(ajk_osd_env env);
