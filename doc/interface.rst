@@ -280,6 +280,13 @@ into the output buffers, which hold one result and one soft record, so the
 next job decodes while the outputs are held by backpressure. The core stalls
 at the end of a job only while a buffer it needs is still occupied.
 
+A job that waits in the input buffer enters the core as soon as the previous
+job's records are packed. The input buffer is free again, and ``tready`` is 1
+for the first beat of the next packet while ``ENABLE`` is 1, at most 4 cycles
+after the later of two events: the first cycle in which the previous job's
+status beat is valid on the result stream, and the waiting job's own last
+beat.
+
 Abort
 -----
 
@@ -293,6 +300,12 @@ it. If that check finds the estimate converged, the job ends normally with
 ``CONVERGED`` = 0, the checked estimate, its residual weight, its
 iteration count and, on the soft stream, its posteriors. A pending request
 is cleared when its job ends. Jobs behind an aborted job are not affected.
+
+With both output streams ready, the last beat of the result of a job ended
+by a taken request leaves at most one iteration plus 40 cycles after the
+first cycle of the abort write's response. One iteration here is the number
+of cycles that each further iteration adds to a job's latency under the same
+configuration.
 
 Conflicts
 ---------

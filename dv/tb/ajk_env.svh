@@ -42,6 +42,7 @@ class ajk_env;
       res_mon.run();
       soft_mon.run();
       cov.run();
+      watch_input();
     join_none
   endtask
 
@@ -223,6 +224,53 @@ class ajk_env;
     send_all(jobs);
     wait_drained();
   endtask
+
+  // NEXT JOB
+  // With ENABLE at 1 tready is low only while the input buffer is full, so the first cycle with
+  // tready after a packet's last beat shows the core taking that job.
+  task watch_input();
+    forever begin
+      @(posedge clk_if.clk);
+      if (!clk_if.rst_n) continue;
+      foreach (sb.res_queue[n]) begin
+        ajk_job job = sb.res_queue[n];
+        if (job.last_beat_cycle == 0 || job.taken_cycle != 0) continue;
+        if (!enabled) job.take_unmeasured = 1;
+        else if (synd.vif.tready && clk_if.cycle > job.last_beat_cycle)
+          job.taken_cycle = clk_if.cycle;
+      end
+    end
+  endtask
+
+  // Cycles from the later of a job's last beat and the first offer of the previous job's result
+  // to the input buffer seen free, over every checked job that allows the measure.
+  function void check_next_job();
+    int samples = 0;
+    longint worst = -1000;
+    ajk_job worst_job;
+    foreach (sb.finished[n]) begin
+      ajk_job job = sb.finished[n];
+      longint unsigned start;
+      longint delay;
+      if (job.previous == null || job.take_unmeasured || job.taken_cycle == 0 ||
+          job.previous.offered_cycle == 0)
+        continue;
+      start = (job.previous.offered_cycle > job.last_beat_cycle) ? job.previous.offered_cycle :
+          job.last_beat_cycle;
+      delay = longint'(job.taken_cycle) - longint'(start);
+      samples++;
+      if (delay > worst) begin
+        worst = delay;
+        worst_job = job;
+      end
+    end
+    if (samples == 0) return;
+    $display("next job: input buffer free at most %0d cycles after the previous result was offered or the last beat came, %0d jobs",
+             worst, samples);
+    if (worst > AJK_TB_NEXT_JOB_CYCLES)
+      fail($sformatf("%s: taken %0d cycles after the previous result was offered, bound %0d",
+                     worst_job.describe(), worst, AJK_TB_NEXT_JOB_CYCLES));
+  endfunction
 
   function void set_backpressure(int ready_pct);
     res_mon.ready_pct  = ready_pct;

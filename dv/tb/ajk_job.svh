@@ -16,6 +16,10 @@ class ajk_job;
   longint unsigned first_beat_cycle;
   longint unsigned last_beat_cycle;
   longint unsigned result_cycle;  // last result beat
+  longint unsigned offered_cycle;  // first result beat first valid
+  longint unsigned taken_cycle;  // input buffer seen free after the last beat
+  bit take_unmeasured;  // ENABLE was 0 while the job waited in the input buffer
+  ajk_job previous;  // job accepted before this one since the last reset
   int stall_cycles;  // beats held by tready low
 
   // observed

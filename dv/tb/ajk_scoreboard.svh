@@ -6,6 +6,7 @@ class ajk_scoreboard;
   ajk_job res_queue[$];
   ajk_job soft_queue[$];
   ajk_job finished[$];
+  ajk_job last_expected;
   int errors;
   int results;
   int aborted_results;
@@ -24,6 +25,8 @@ class ajk_scoreboard;
   endfunction
 
   function void expect_job(ajk_job job);
+    job.previous  = last_expected;
+    last_expected = job;
     res_queue.push_back(job);
     if (soft_built) soft_queue.push_back(job);
   endfunction
@@ -32,6 +35,7 @@ class ajk_scoreboard;
   function void flush();
     res_queue.delete();
     soft_queue.delete();
+    last_expected = null;
   endfunction
 
   function bit drained();

@@ -111,14 +111,20 @@ class ajk_stream_monitor;
       if (!vif.rst_n) begin
         beats.delete();
         users.delete();
-      end else if (vif.tvalid && vif.tready) begin
-        beats.push_back(vif.tdata);
-        users.push_back(vif.tuser);
-        if (vif.tlast) begin
-          packets++;
-          sb.packet_done(is_soft, beats, users, clk_if.cycle);
-          beats.delete();
-          users.delete();
+      end else begin
+        // A result is offered from the first cycle its status beat is valid.
+        if (!is_soft && vif.tvalid && beats.size() == 0 && sb.res_queue.size() > 0 &&
+            sb.res_queue[0].offered_cycle == 0)
+          sb.res_queue[0].offered_cycle = clk_if.cycle;
+        if (vif.tvalid && vif.tready) begin
+          beats.push_back(vif.tdata);
+          users.push_back(vif.tuser);
+          if (vif.tlast) begin
+            packets++;
+            sb.packet_done(is_soft, beats, users, clk_if.cycle);
+            beats.delete();
+            users.delete();
+          end
         end
       end
       vif.tready <= !hold && ($urandom_range(99, 0) < ready_pct);

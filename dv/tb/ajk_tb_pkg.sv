@@ -8,7 +8,8 @@ package ajk_tb_pkg;
   localparam integer AJK_TB_COMMIT_CYCLES = 2_010;  // commit limit and the write handshake
   localparam integer AJK_TB_LATENCY_TARGET = 575;
   localparam integer AJK_TB_JOB_INTERVAL = 600;
-  localparam integer AJK_TB_ABORT_REACH = 200;  // abort write to the aborted result, outputs ready
+  localparam integer AJK_TB_NEXT_JOB_CYCLES = 4;  // previous result offered to input buffer free
+  localparam integer AJK_TB_ABORT_CYCLES = 40;  // abort response to aborted result, past one iteration
   localparam bit [1:0] AJK_RESP_LOST = 2'd3;  // access cut short by reset
 
   `include "ajk_code.svh"

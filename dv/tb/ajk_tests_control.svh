@@ -27,15 +27,43 @@ class ajk_test_abort extends ajk_test;
     join
   endtask
 
-  // A taken abort ends the job at the next check, so with the outputs ready its result must
-  // follow the abort within a few iterations. The bound is a test limit, not a target.
+  // ABORT BOUND
+  // One iteration is taken as the latency of a job that runs to the cap, divided by the cap
+  // and rounded up. That is never below the cycles that an iteration adds, because the latency
+  // also holds the start, the final check and the result beats.
+  int iteration_cycles;
+  int reach_checked;
+  int worst_past_iteration = -1000;
+
+  task measure_iteration();
+    ajk_job probe = job_with_iterations(code, code.iter_cap, 40_000, 1);
+    int cycles;
+    measure_latency(probe, cycles);
+    iteration_cycles = (cycles + code.iter_cap - 1) / code.iter_cap;
+    $display("%s: %0d cycles at the cap of %0d, %0d cycles an iteration", code.name, cycles,
+             code.iter_cap, iteration_cycles);
+  endtask
+
   function void check_reach(ajk_job job);
-    if (job.status_aborted() && job.result_cycle > abort_done_cycle + AJK_TB_ABORT_REACH)
+    int past;
+    if (!job.status_aborted()) return;
+    past = int'(job.result_cycle - abort_done_cycle) - iteration_cycles;
+    reach_checked++;
+    if (past > worst_past_iteration) worst_past_iteration = past;
+    if (past > AJK_TB_ABORT_CYCLES)
       fail($sformatf(
-           "%s: aborted result %0d cycles after the abort write",
+           "%s: aborted result %0d cycles after the abort response, %0d past one iteration of %0d",
            job.describe(),
-           job.result_cycle - abort_done_cycle
+           job.result_cycle - abort_done_cycle,
+           past,
+           iteration_cycles
            ));
+  endfunction
+
+  function void report_reach();
+    if (reach_checked > 0)
+      $display("abort: last result beat at most %0d cycles past one iteration after the response, %0d aborted results",
+               worst_past_iteration, reach_checked);
   endfunction
 
   virtual task body();
@@ -60,28 +88,37 @@ class ajk_test_abort extends ajk_test;
         if (hits == 0) fail("no abort ended a job at the prior check");
       end
       "mid_iteration", "layered": begin
-        code = (mode == "layered") ? ajk_codes::cross_row(40) : ajk_codes::gross(40);
+        ajk_code codes[$];
         if (mode == "layered") begin
+          code = ajk_codes::cross_row(40);
           code.name = "cross_row_layered";
           code.layered = 1;
+          codes.push_back(code);
+        end else begin
+          codes.push_back(ajk_codes::gross(40));
+          codes.push_back(widest_code());
         end
-        env.program_ok(code);
-        for (int n = 0; n < 10; n++) begin
-          int offset = $urandom_range(400, 40);
-          job = job_with_iterations(code, 40, 40_000, 1);
-          job.expect_aborted = 1;
-          // Every other job gets a second abort while the first is pending.
-          fork
-            abort_at_offset(job, offset, job.tag);
-            if (n % 2 == 1) begin
-              env.wait_cycles(job.data.size() + offset + $urandom_range(6, 1));
-              env.abort(job.tag);
-            end
-          join
-          env.wait_drained();
-          check_reach(job);
-          $display("abort %0d cycles after the last beat: iteration %0d", offset,
-                   job.status_iterations());
+        foreach (codes[c]) begin
+          code = codes[c];
+          env.program_ok(code);
+          measure_iteration();
+          for (int n = 0; n < 10; n++) begin
+            int offset = $urandom_range(400, 40);
+            job = job_with_iterations(code, 40, 40_000, 1);
+            job.expect_aborted = 1;
+            // Every other job gets a second abort while the first is pending.
+            fork
+              abort_at_offset(job, offset, job.tag);
+              if (n % 2 == 1) begin
+                env.wait_cycles(job.data.size() + offset + $urandom_range(6, 1));
+                env.abort(job.tag);
+              end
+            join
+            env.wait_drained();
+            check_reach(job);
+            $display("abort %0d cycles after the last beat: iteration %0d", offset,
+                     job.status_iterations());
+          end
         end
       end
       // The three types share one pass with three engines or more. Abort writes one cycle apart
@@ -90,6 +127,7 @@ class ajk_test_abort extends ajk_test;
         code = ajk_codes::three_type(40);
         env.program_ok(code);
         $display("%s, passes %s", code.describe(), code.pass_text(env.engines));
+        measure_iteration();
         for (int offset = 8; offset < 8 + 3 * 28; offset++) begin
           job = job_with_iterations(code, 40, 40_000, 1);
           job.expect_aborted = 1;
@@ -101,6 +139,7 @@ class ajk_test_abort extends ajk_test;
       "in_check": begin
         code = ajk_codes::gross(40);
         env.program_ok(code);
+        measure_iteration();
         for (int offset = 100; offset < 160; offset++) begin
           job = job_with_iterations(code, 40, 40_000, 1);
           job.expect_aborted = 1;
@@ -216,7 +255,24 @@ class ajk_test_abort extends ajk_test;
       end
       default: fail($sformatf("unknown abort mode %s", mode));
     endcase
+    report_reach();
   endtask
+
+  // 288 columns and 144 checks on a 6 x 6 lift: eight posterior words, four check words and
+  // five correction beats, the longest packing and check of any legal code.
+  static function ajk_code widest_code();
+    ajk_code c = new("widest_6x6");
+    c.set_geometry(6, 6, 4, 8);
+    for (int r = 0; r < 4; r++) begin
+      c.add_slot(r, 2 * r, 0, 0);
+      c.add_slot(r, 2 * r + 1, r + 1, 2);
+      c.add_slot(r, (2 * r + 2) % 8, 3, r);
+      c.add_slot(r, (2 * r + 3) % 8, 5, 4 - r);
+    end
+    c.set_priors(30);
+    c.iter_cap = 40;
+    return c;
+  endfunction
 
   function bit [7:0] new_unused_tag(ajk_job list[$]);
     bit [7:0] tag;

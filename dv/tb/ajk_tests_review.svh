@@ -131,6 +131,7 @@ class ajk_test_review_abort_fold2 extends ajk_test_abort;
       code.layered = layered;
       env.program_ok(code);
       $display("%s, passes %s", code.describe(), code.pass_text(env.engines));
+      measure_iteration();
       for (int offset = 8; offset < 200; offset += 2) begin
         job = job_with_iterations(code, 12, 100_000, 1);
         job.expect_aborted = 1;
@@ -139,6 +140,7 @@ class ajk_test_review_abort_fold2 extends ajk_test_abort;
         check_reach(job);
       end
     end
+    report_reach();
   endtask
 endclass
 

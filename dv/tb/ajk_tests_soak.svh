@@ -456,10 +456,16 @@ class ajk_test_soak extends ajk_test;
     end
   endtask
 
+  // The abort bound of the interface holds with the outputs ready, so every cycle in which an
+  // output stream holds a valid beat without tready is added to it.
   task reach_check(ajk_job job, longint unsigned written, int epoch);
-    longint unsigned reach = 2 * iteration_bound(job.code) + 300;
-    while (!job.checked && env.cycle() < written + reach + 2_000 && env.clk_if.rst_n)
+    longint unsigned reach = iteration_bound(job.code) + AJK_TB_ABORT_CYCLES;
+    while (!job.checked && env.cycle() < written + reach + 2_000 && env.clk_if.rst_n) begin
       @(posedge env.clk_if.clk);
+      if ((env.res_mon.vif.tvalid && !env.res_mon.vif.tready) ||
+          (env.soft_mon.vif.tvalid && !env.soft_mon.vif.tready))
+        reach++;
+    end
     if (!job.checked || hold_epoch != epoch) return;
     reach_checks++;
     if (!job.status_aborted() && !job.status_converged() && job.packet_error == AJK_JOB_OK &&
@@ -620,20 +626,18 @@ class ajk_test_soak extends ajk_test;
     send_job(first);
     send_job(second);
 
-    // A finished job is packed for up to 8 cycles while the next one may still wait in the
-    // input buffer, so BUSY must be seen within a few reads rather than at the first.
+    // The second job is in the core once the next-job bound has passed since the first result
+    // was offered, and stays there while that result is held.
     env.wait_cycles($urandom_range(60, 1));
-    begin
-      longint unsigned start = env.cycle();
-      bit busy_seen = 0;
-      do begin
-        env.read_status(status);
-        busy_seen |= status[AJK_STAT_BUSY];
-        if (status[AJK_STAT_IDLE] || !status[AJK_STAT_ENABLED])
-          fail($sformatf("STATUS 0x%08x with a result held and a job behind it", status));
-      end while (!busy_seen && env.cycle() < start + 40);
-      if (!busy_seen) fail("STATUS.BUSY stayed 0 with a result held and a job behind it");
-    end
+    env.read_status(status);
+    if (status[AJK_STAT_IDLE] || !status[AJK_STAT_ENABLED])
+      fail($sformatf("STATUS 0x%08x with a result held and a job behind it", status));
+    while (first.offered_cycle == 0 && env.clk_if.rst_n) env.wait_cycles(1);
+    while (env.cycle() <= first.offered_cycle + AJK_TB_NEXT_JOB_CYCLES) env.wait_cycles(1);
+    env.read_status(status);
+    if (!status[AJK_STAT_BUSY] || status[AJK_STAT_IDLE] || !status[AJK_STAT_ENABLED])
+      fail($sformatf("STATUS 0x%08x %0d cycles after the held result was offered",
+                     status, env.cycle() - first.offered_cycle));
     if (env.model.loaded != env.active) void'(env.model.load(env.active));
     refused_write(0);
 

@@ -147,6 +147,7 @@ module tb;
     test.body();
     env.wait_drained();
     env.wait_cycles(200);
+    env.check_next_job();
     if (!env.sb.drained() || env.res_mon.hold || env.soft_mon.hold)
       env.fail("results still outstanding at the end of the test");
     $display("%0d results checked, %0d converged, %0d aborted, %0d cycles", env.sb.results,
