@@ -99,7 +99,21 @@ accepts or offers a transfer. A transfer offered in the first cycle after
 reset ends is handled normally. A packet that was partly received when reset
 asserted is lost, and the sender must restart it from its first beat. A
 register access that has not been answered when reset asserts gets no
-response.
+response. A result or soft record partly sent is cut off without its
+``tlast``, and the receiver must discard it.
+
+Reset also ends a commit or a register write in progress, and leaves
+nothing of either:
+
+- A commit cut short gets no response. ``CTRL.ENABLE`` stays 0,
+  ``STATUS.ERROR`` reads 0 even when an earlier commit had failed, and the
+  configuration registers read 0, so software must write the configuration
+  again and commit it.
+- A write whose address and data were taken reads back as the reset value of
+  its register, whether it had taken effect or not. Its response, offered or
+  not yet offered, is withdrawn and never repeated.
+- Of a write that had only its address or only its data offered, nothing is
+  kept. The first write after reset is taken from its own address and data.
 
 Registers
 ---------

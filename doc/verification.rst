@@ -227,6 +227,16 @@ every test. A test runs on every build its row names.
      - bound checkers, ``saturating_priors``,
        ``cluster_sixteen_saturating``
      - none
+   * - reset in a commit, after a failed commit, with results held on both
+       streams, on one or partly sent, and a packet waiting for ``ENABLE``,
+       then a write, a read and a syndrome beat in the first cycle
+     - ``reset_in_commit``, also on the engine builds
+     - none
+   * - reset in a register write in mid-traffic (taken with its response
+       held, taken and reset before the response, address alone, data
+       alone), then a write, a read and a syndrome beat in the first cycle
+     - ``reset_in_write``
+     - none
 
 Cluster engines
 ~~~~~~~~~~~~~~~

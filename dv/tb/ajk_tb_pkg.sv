@@ -29,6 +29,7 @@ package ajk_tb_pkg;
   `include "ajk_tests_review.svh"
   `include "ajk_tests_spec.svh"
   `include "ajk_tests_soak.svh"
+  `include "ajk_tests_reset.svh"
 
   function automatic ajk_test ajk_make_test(string name, ajk_env env);
     ajk_code code;
@@ -66,6 +67,8 @@ package ajk_tb_pkg;
     ajk_test_packet_lengths packet_lengths;
     ajk_test_commit_order commit_order;
     ajk_test_soak soak;
+    ajk_test_reset_in_commit reset_in_commit;
+    ajk_test_reset_in_write reset_in_write;
     case (name)
       "reg_access": begin
         reg_access = new(env);
@@ -314,6 +317,14 @@ package ajk_tb_pkg;
       "commit_order": begin
         commit_order = new(env);
         return commit_order;
+      end
+      "reset_in_commit": begin
+        reset_in_commit = new(env);
+        return reset_in_commit;
+      end
+      "reset_in_write": begin
+        reset_in_write = new(env);
+        return reset_in_write;
       end
       "soak", "soak_reset": begin
         soak = new(name, env, name == "soak_reset");
