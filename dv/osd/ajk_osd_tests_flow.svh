@@ -722,7 +722,7 @@ class ajk_osd_test_reset_mid_job extends ajk_osd_test;
 endclass
 
 // Random traffic: random codes and searches, packet errors, dropped and duplicated packets on
-// both inputs, gaps, backpressure and resets in mid-traffic.
+// both inputs, gaps, backpressure, ENABLE cleared and resets in mid-traffic.
 class ajk_osd_test_random_traffic extends ajk_osd_test;
   function new(ajk_osd_env env);
     super.new("random_traffic", env);
@@ -803,7 +803,25 @@ class ajk_osd_test_random_traffic extends ajk_osd_test;
         if ($urandom_range(2, 0) == 0) add_item(cfg, 1, synds, softs);
       end
       for (int n = 0; n < 2; n++) add_item(cfg, 0, synds, softs);
-      if (!with_reset) run(synds, softs);
+      if (phase % 3 == 1) begin
+        // ENABLE cleared in mid-traffic: the block drains what it holds, then is enabled again
+        fork
+          env.send_streams(synds, softs);
+        join_none
+        env.wait_cycles($urandom_range(2_000, 100));
+        env.set_enable(0, 0);
+        while (!env.sb.drained()) env.wait_cycles(1);
+        env.wait_idle("after ENABLE was cleared in random traffic");
+        begin
+          int waiting = 0;
+          foreach (synds[n]) waiting += !synds[n].taken;
+          foreach (softs[n]) waiting += !softs[n].taken;
+          $display("[%0d] idle with ENABLE clear, %0d packets and records not yet taken",
+                   env.cycle(), waiting);
+        end
+        env.set_enable(1);
+        env.wait_drained();
+      end else if (!with_reset) run(synds, softs);
       else begin
         fork
           begin
