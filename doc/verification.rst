@@ -478,3 +478,89 @@ sends short packets of every length and long packets of up to 257 extra
 beats on codes of one, two and three beats a packet. ``commit_order`` breaks
 two commit rules at once and expects the code of the earlier rule, also where
 a later cluster type fails an earlier rule than the type before it.
+
+Post-processor
+--------------
+
+We verify the post-processor at its ports with a testbench of its own
+(``dv/osd``). It drives the AXI4-Lite slave and both input streams through
+the decoder's bus-functional models, takes expected results from the
+post-processor's C model over DPI (``dv/model/ajk_osd_model.c``) and predicts
+pairing, order, flow control and the counters itself from the interface. The
+model was written from the algorithm notes only, and its self-test
+(``make test``, ``osd-model-test``) compares it with a separate Gauss–Jordan
+elimination on random matrices of up to 144 × 288, with rank deficiency,
+zero and duplicate columns and syndromes in and outside the image. Every
+test starts the design from a random state and runs in both builds,
+``osd`` (the defaults) and ``osd_small`` (``MAX_ROWS`` = 16, ``MAX_COLS`` =
+32, ``MAX_SINGLES`` = 8, ``MAX_LAMBDA`` = 4), unless its row in
+``dv/osd/tests.list`` names one.
+
+Three more benches cover what the ports show least:
+
+- ``dv/unit/osd_elim`` drives the elimination chain alone with random
+  matrices and orders at 16 and 144 rows and compares every leaving column,
+  tag, residual, e0 and pivot with a GF(2) oracle of its own.
+- ``dv/osd/chain`` connects the decoder to the post-processor through a
+  broadcaster in the testbench. Every decoder result is checked against the
+  decoder's model and every post-processor result against the
+  post-processor's model fed the decoder model's soft record. It resets each
+  block alone in mid-traffic and fills the post-processor's FIFO.
+- Bound checkers (``rtl/checkers/ajk_osd_*``) assert the handshakes, the
+  FIFO, the order banks' issue, the chain's echelon invariant and zero exit
+  (the syndrome excluded), one result per syndrome packet in order, and
+  ``SOLVED`` against the chain's residual, in every simulation.
+  ``ajk_osd_top_props.sv`` repeats the properties that a proof will need in
+  the form of one clocked expression each. No proof has been run on them yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - feature or rule
+     - tests
+   * - register map, access rules, counters, ``CAPACITY``, ``ID``
+     - ``reg_access``
+   * - commit rules in table order, a failed commit changes nothing
+     - ``commit_rules``
+   * - lift 1, the 12 × 6 acceptance codes with their identity columns, the
+       decoder's case files, random codes of every size class with
+       rank-deficient H, 144 × 288
+     - ``decode_lift_one``, ``decode_acceptance``, ``decode_cases``,
+       ``decode_random_codes``, ``decode_max``
+   * - order with ties, all equal, all zero, values at ±2047
+     - ``order_ties``
+   * - zero syndrome, syndrome outside the image (``SOLVED`` = 0 and its
+       ``RESIDUAL``)
+     - ``syndrome_edges``, ``decode_random_codes``
+   * - ``K`` and λ at 0, at the maxima and above the non-pivot count
+     - ``search_limits``, ``decode_lift_one``
+   * - bypass and ``FORCE``
+     - ``bypass_force``, ``bypass_latency``
+   * - short and long packets on each input
+     - ``packet_errors``, ``random_traffic``, the chained test
+   * - pairing: a dropped and a duplicated packet on each input, then good
+       jobs; a record compared while a job runs
+     - ``pairing_recovery``, ``pairing_core_busy``, ``random_traffic``
+   * - syndrome FIFO full, both order banks taken
+     - ``fifo_full``, the chained test
+   * - result backpressure across two jobs with different orders, a commit
+       while results wait
+     - ``output_backpressure``
+   * - ``ENABLE`` cleared between the two packets of a job and inside each
+       packet, then a reconfiguration; a lone record while disabled
+     - ``enable_between_packets``, ``enable_orphan_record``
+   * - input gaps, records ahead of their packets
+     - ``input_gaps``
+   * - reset in mid-job, inside a packet on each input, inside a result and
+       a commit, with accesses in the first cycle after it; a reset of each
+       block alone behind the decoder
+     - ``reset_mid_job``, ``random_traffic``, the chained test
+   * - latency, sustained interval and bypass against the interface's
+       budgets, the latency at 144 × 288
+     - ``latency``, ``interval``, ``bypass_latency``, ``latency_max``
+
+The post-processor's 30 mutant rows (M49 to M78) run in ``make mutants``
+against the tests their rows name, in the ``osd_small`` build. Five survive
+and are open (their reasons are in ``dv/mutants/verdicts.tsv``). Its line and
+branch coverage, covergroups and formal proofs are not measured yet.
