@@ -1,8 +1,10 @@
 # Team tools behind make variables. Nothing outside this folder names them.
 
 # SIMULATION
-# $(SIM) FILES --top TOP --seed N runs at once and exits 1 on $error or a failed assertion
-SIM              ?= poppy sim
+# $(SIM) FILES --top TOP --seed N runs at once and exits 1 on $error or a failed assertion.
+# One thread a run: the test targets run many simulations side by side, and poppy's own
+# threads cost about 15% more CPU for the same run with no gain in the wall time of a target.
+SIM              ?= poppy sim --threads 1 --build-threads 1
 # random start state for every register under the named module
 SIM_RANDOM_STATE  = --two-state=random:$(1) --two-state-module $(2)
 SIM_DEFINE        = -D$(1)
