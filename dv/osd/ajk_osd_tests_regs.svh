@@ -374,5 +374,41 @@ class ajk_osd_test_commit_rules extends ajk_osd_test;
     end
     for (int code = 0; code <= 8; code++)
       if (!seen.exists(code)) fail($sformatf("no commit reported code %0d", code));
+
+    // STATUS read beside a commit: COMMITTING is 1 while it runs, and 0 once it answered
+    begin
+      ajk_osd_config cfg = full_search(max_code("commit_status_code"));
+      bit [11:0] addr[$];
+      bit [31:0] data[$];
+      bit [1:0] resp;
+      bit done = 0;
+      int reads = 0;
+      int committing = 0;
+      cfg.reg_image(addr, data);
+      foreach (addr[n]) env.expect_write(addr[n], data[n], 0, "before a commit");
+      env.sb.active = cfg;
+      fork
+        begin
+          env.write(AJK_OSD_REG_CTRL, 32'h1, resp);
+          done = 1;
+        end
+        while (!done) begin
+          bit [31:0] status;
+          bit [ 1:0] read_resp;
+          env.read(AJK_OSD_REG_STATUS, status, read_resp);
+          if (!done) begin
+            reads++;
+            committing += status[AJK_OSD_STAT_COMMITTING];
+          end
+        end
+      join
+      $display("[%0d] commit answered after %0d cycles, COMMITTING seen in %0d of %0d STATUS reads",
+               env.cycle(), env.axil.last_write_cycles, committing, reads);
+      if (resp != 0) fail("the commit beside STATUS reads was refused");
+      if (env.axil.last_write_cycles > 16 && committing == 0)
+        fail("STATUS.COMMITTING was never seen during a commit");
+      env.active = cfg;
+      env.check_read(AJK_OSD_REG_STATUS, "after the commit beside STATUS reads");
+    end
   endtask
 endclass
