@@ -3,6 +3,9 @@
 SHELL       := /bin/bash
 BUILD       ?= build
 JOBS        ?= $(shell nproc)
+# A sub-make joins the jobserver of a parallel call (make -j), and starts JOBS jobs of its own
+# otherwise, so that targets given together share the cores.
+SUB_JOBS     = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 .DEFAULT_GOAL := all
 
 include tools/tools.mk
@@ -26,7 +29,7 @@ all: lint test elab
 
 # LINT, every build side by side
 lint:
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix lint-verilator-,$(CHECK_BUILDS)) \
+	@$(MAKE) --no-print-directory $(SUB_JOBS) $(addprefix lint-verilator-,$(CHECK_BUILDS)) \
 	  $(addprefix lint-slang-,$(CHECK_BUILDS))
 	@echo "lint: Verilator and slang clean on $(CHECK_BUILDS)"
 
@@ -39,7 +42,7 @@ lint-slang-%:
 
 # STRUCTURAL CHECK
 elab:
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix elab-,$(CHECK_BUILDS))
+	@$(MAKE) --no-print-directory $(SUB_JOBS) $(addprefix elab-,$(CHECK_BUILDS))
 
 elab-%:
 	@mkdir -p $(BUILD)/elab

@@ -372,7 +372,9 @@ reached no line, branch or bin that the other runs missed. The two smaller
 builds run the tests that reach what differs in them: the register image
 without cluster types and plain rows only, and the output buffers without a
 soft stream. The three Verilator builds run side by side,
-because the compile of one keeps only about two cores busy.
+because the compile of one keeps only about two cores busy. In the parallel
+test command each build compiles one file at a time beside the other
+targets, to keep the memory of the three compiles within the machine.
 
 Accuracy run
 ------------

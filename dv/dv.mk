@@ -66,7 +66,7 @@ dv-test:
 	  echo "$(DV_TEST_LIST): $(words $(DV_ROWS)) of $$rows rows parsed"; exit 1; fi
 	@bad="$(filter-out $(addsuffix /%,$(DV_BUILDS) $(DV_ENGINE_BUILDS)),$(DV_RUNS))"; \
 	if [ -n "$$bad" ]; then echo "$(DV_TEST_LIST): unknown build in $$bad"; exit 1; fi
-	@$(MAKE) --no-print-directory -k -j$(JOBS) \
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) \
 	  $(addprefix $(DV_TEST_DIR)/,$(addsuffix .status,$(DV_RUNS))) || true
 	@passed=0; failed=0; known=0; \
 	for run in $(foreach r,$(DV_RUNS),$(r):$(DV_KNOWN_$(notdir $(r)))); do \

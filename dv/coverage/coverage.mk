@@ -4,6 +4,7 @@
 
 BUILD ?= build
 JOBS  ?= $(shell nproc)
+SUB_JOBS ?= $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 
 COV_BUILD     := $(BUILD)/coverage
 COV_RUN_DIR   := $(COV_BUILD)/run
@@ -55,12 +56,14 @@ cov_seed  = $(COV_SEED_$(notdir $(1)))
 
 # Slow (construction) code is compiled without optimization: it is most of the C++ and runs once.
 # The three builds run side by side, each with a third of the jobs, because the compile of one
-# keeps only about two cores busy and three at full width would not fit in memory.
-COV_BUILD_JOBS := $(shell echo $$(( ($(JOBS) + 2) / 3 )))
-COV_VERILATOR := verilator --binary --timing --assert --coverage-line --coverage-user \
+# keeps only about two cores busy and three at full width would not fit in memory. Beside other
+# targets in a parallel make call each build is one job of the jobserver and compiles one file at
+# a time, because a compile of the default build takes up to 5 GB.
+COV_BUILD_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),1,$(shell echo $$(( ($(JOBS) + 2) / 3 ))))
+COV_VERILATOR = verilator --binary --timing --assert --coverage-line --coverage-user \
   -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/model -Idv/formal \
   --top-module tb --output-split 30000 -j $(COV_BUILD_JOBS) --build-jobs $(COV_BUILD_JOBS) \
-  -CFLAGS -I$(abspath dv/model) -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1"
+  -CFLAGS -I$(abspath dv/model) -MAKEFLAGS "-j$(COV_BUILD_JOBS) OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1"
 
 .PHONY: coverage coverage-build
 
@@ -70,14 +73,15 @@ coverage: coverage-build
 	    missing="$$missing $$run"; fi; done; \
 	if [ -n "$$missing" ]; then echo "coverage: not in $(COV_TEST_LIST):$$missing"; exit 1; fi
 	@rm -rf $(COV_RUN_DIR)
-	@$(MAKE) --no-print-directory -f dv/coverage/coverage.mk BUILD=$(BUILD) -k -j$(JOBS) \
+	@$(MAKE) --no-print-directory -f dv/coverage/coverage.mk BUILD=$(BUILD) -k $(SUB_JOBS) \
 	  $(addprefix $(COV_RUN_DIR)/,$(addsuffix .status,$(COV_RUNS))) || true
 	@python3 dv/coverage/coverage_report.py --runs $(COV_RUN_DIR) --tests $(COV_TEST_LIST) \
 	  --exclude $(COV_EXCLUDE) --target $(COV_TARGET) --out $(COV_BUILD) $(COV_RUNS)
 
 coverage-build:
 	@$(MAKE) --no-print-directory -f dv/coverage/coverage.mk BUILD=$(BUILD) JOBS=$(JOBS) \
-	  -j$(words $(COV_BUILDS)) $(foreach b,$(COV_BUILDS),$(COV_BUILD)/obj_$(b)/Vtb)
+	  COV_BUILD_JOBS=$(COV_BUILD_JOBS) $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(words $(COV_BUILDS))) \
+	  $(foreach b,$(COV_BUILDS),$(COV_BUILD)/obj_$(b)/Vtb)
 
 $(COV_BUILD)/obj_%/Vtb: $(COV_SOURCES)
 	@mkdir -p $(COV_BUILD)

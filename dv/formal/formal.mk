@@ -3,6 +3,7 @@
 
 BUILD ?= build
 JOBS  ?= $(shell nproc)
+SUB_JOBS ?= $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 
 FORMAL_DIR     := dv/formal
 FORMAL_BUILD   := $(abspath $(BUILD))/formal
@@ -22,7 +23,7 @@ FORMAL_TIMEOUT ?= 600
 formal:
 	@rm -rf $(FORMAL_BUILD)
 	@mkdir -p $(FORMAL_BUILD)
-	@$(MAKE) --no-print-directory -f dv/formal/formal.mk BUILD=$(BUILD) -k -j$(JOBS) \
+	@$(MAKE) --no-print-directory -f dv/formal/formal.mk BUILD=$(BUILD) -k $(SUB_JOBS) \
 	  $(addprefix $(FORMAL_BUILD)/,$(addsuffix .done,$(subst /,.,$(FORMAL_TASKS)))) || true
 	@python3 $(FORMAL_DIR)/formal_summary.py $(FORMAL_BUILD) $(subst /,.,$(FORMAL_TASKS))
 
