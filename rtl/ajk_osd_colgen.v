@@ -200,8 +200,13 @@ module ajk_osd_colgen #(
         end
     end
 
+    // Only beats of a record that has ended count, so that the next record filling the
+    // other bank does not hold up a bypass decision. A record that ends later keeps its
+    // beats in the pipeline longer, which covers the fill bank coming back to a held bank.
+    wire [DEPTH:1] colgen_hx_ended = colgen_hx_beat_q & (colgen_hx_bank_q ^ {DEPTH{order_fill_bank}});
+
     assign colgen_hx      = {colgen_hx_sum1_q, colgen_hx_sum0_q};
-    assign colgen_hx_busy = host_soft_beat || (|colgen_hx_beat_q);
+    assign colgen_hx_busy = |colgen_hx_ended;
 
     // RESULT CHECK GENERATOR
     // A clear travels with the columns, so a column given in the cycle of the

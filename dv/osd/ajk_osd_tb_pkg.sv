@@ -29,6 +29,7 @@ package ajk_osd_tb_pkg;
   `include "ajk_osd_tests_decode.svh"
   `include "ajk_osd_tests_flow.svh"
   `include "ajk_osd_tests_perf.svh"
+  `include "ajk_osd_tests_corner.svh"
 
   function automatic ajk_osd_test ajk_osd_make_test(string name, ajk_osd_env env);
     case (name)
@@ -130,6 +131,10 @@ package ajk_osd_tb_pkg;
       end
       "latency_max": begin
         ajk_osd_test_latency_max test = new(env);
+        return test;
+      end
+      "bypass_next_record": begin
+        ajk_osd_test_bypass_next_record test = new(env);
         return test;
       end
       default: return null;

@@ -162,14 +162,26 @@ module ajk_osd_colgen_checker #(
         end
     end
 
-    a_hx_settled :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !colgen_hx_busy |-> colgen_hx == {hx_ref[1], hx_ref[0]})
-    else $error("colgen: H times the hard decision differs once settled");
+    // The bank being filled may take beats while not busy, so only the other bank is
+    // settled then, and the fill bank too once no beat has been given for LAT cycles.
+    for (genvar bank = 0; bank < 2; bank++) begin : g_hx_bank
+        a_hx_settled :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !colgen_hx_busy && (order_fill_bank != bank) |->
+                colgen_hx[MAX_ROWS*bank+:MAX_ROWS] == hx_ref[bank])
+        else $error("colgen: H times the hard decision of bank %0d differs once settled", bank);
 
-    a_hx_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) !colgen_hx_busy |=> $stable(colgen_hx))
-    else $error("colgen: H times the hard decision moved while not busy");
+        a_hx_stable :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !colgen_hx_busy && (order_fill_bank != bank) |=>
+                $stable(colgen_hx[MAX_ROWS*bank+:MAX_ROWS]))
+        else $error("colgen: H times the hard decision of bank %0d moved while not busy", bank);
+    end
+
+    a_hx_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !host_soft_beat [* LAT] |-> colgen_hx == {hx_ref[1], hx_ref[0]})
+    else $error("colgen: H times the hard decision differs %0d cycles after the last beat", LAT);
 
     a_hx_drains :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,0 +1,74 @@
+// Directed corner cases of the flow: jobs whose neighbours meet them on shared state.
+
+// A bypassed job whose record is followed at once by the next job's record. The next record
+// fills the other order bank while the bypass decision is taken, and the core is free, so the
+// bypassed job must still meet the bypass budget.
+class ajk_osd_test_bypass_next_record extends ajk_osd_test_perf;
+  function new(ajk_osd_env env);
+    super.new("bypass_next_record", env);
+  endfunction
+
+  virtual task body();
+    ajk_osd_config list[$];
+    int worst = 0;
+    if (!acceptance_fits()) return;
+    acceptance(list, 0);
+    foreach (list[n]) begin
+      env.program_ok(list[n]);
+      for (int j = 0; j < 3; j++) begin
+        ajk_osd_packet synds[$];
+        ajk_osd_packet softs[$];
+        ajk_cols_t err = random_error(list[n], 30_000);
+        int values[$];
+        int first;
+        ajk_osd_expect e;
+        env.wait_drained();
+        env.wait_cycles(50);
+        env.res_mon.ready_pct = 100;
+
+        // BYPASSED JOB, THEN ANY JOB RIGHT BEHIND IT
+        // On the second round the job behind has a record of one beat, which sends the fill
+        // bank back to the bypassed job's bank while its last beat is still in flight. That
+        // beat holds an error, so a decision taken on the sum before it would not bypass.
+        if (j == 1) err[list[n].columns()-1] = 1'b1;
+        soft_values(list[n], err, values, 2047, 0);
+        add_job(list[n], list[n].code.syndrome_of(err), values, synds, softs);
+        if (j == 1) begin
+          int other[$];
+          soft_values(list[n], random_error(list[n], 30_000), other, 2047, 8);
+          add_job(list[n], '0, other, synds, softs, AJK_JOB_OK, AJK_JOB_SHORT,
+                  0, list[n].soft_beats() - 1);
+        end else begin
+          add_random_job(list[n], 30_000, synds, softs, 8);
+        end
+        softs[1].after = null;
+        first = env.sb.finished.size();
+        fork
+          begin
+            env.send_packet(synds[0], -1, 1);
+            env.send_packet(synds[1], -1, 1);
+          end
+          begin
+            wait (synds[1].sent);
+            env.send_packet(softs[0], -1, 1);
+            env.send_packet(softs[1], -1, 1);
+          end
+        join
+        env.wait_drained();
+        env.res_mon.ready_pct = 70;
+
+        e = env.sb.finished[first];
+        if (!e.bypassed) fail("the first job of the pair was not bypassed");
+        $display("[%0d] %s: bypass with a record behind it, %0d cycles", env.cycle(),
+                 list[n].name, e.latency());
+        if (e.latency() > worst) worst = e.latency();
+      end
+    end
+    $display("FIGURE osd_bypass_next_record cycles=%0d bound=%0d config=%s", worst,
+             AJK_OSD_TB_BYPASS, list[0].name);
+    if (worst > AJK_OSD_TB_BYPASS)
+      fail($sformatf("bypass latency %0d cycles with a record behind it, over the budget of %0d",
+                     worst, AJK_OSD_TB_BYPASS));
+  endtask
+endclass
+
