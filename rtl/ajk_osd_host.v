@@ -131,6 +131,10 @@ module ajk_osd_host #(
     wire host_idle = !host_synd_receiving && (host_fifo_count == {AJK_OSD_FIFO_CNT_W{1'b0}}) &&
         !host_soft_receiving && (order_rec_count == 2'd0) && !seq_busy;
 
+    // A job is in the core from its pairing on, while seq_busy rises only once the output
+    // unit takes its command. A held record that is not waiting is the paired one.
+    wire host_core_busy = seq_busy || (order_rec_count != seq_rec_waiting);
+
     ajk_osd_host_regs #(
         .MAX_ROWS   (MAX_ROWS),
         .MAX_COLS   (MAX_COLS),
@@ -157,7 +161,7 @@ module ajk_osd_host #(
         .s_axil_rdata          (s_axil_rdata),
         .s_axil_rresp          (s_axil_rresp),
         .host_idle             (host_idle),
-        .seq_busy              (seq_busy),
+        .host_core_busy        (host_core_busy),
         .host_regs_commit_start(host_regs_commit_start),
         .host_commit_done      (host_commit_done),
         .host_commit_error     (host_commit_error),

@@ -30,7 +30,7 @@ module ajk_osd_host_regs #(
 
     // BLOCK STATE
     input wire host_idle,
-    input wire seq_busy,
+    input wire host_core_busy,
 
     // COMMIT
     output wire       host_regs_commit_start,
@@ -362,7 +362,7 @@ module ajk_osd_host_regs #(
             SEL_STATUS: begin
                 host_regs_rd_data[AJK_OSD_STAT_ENABLED]    = host_regs_enable_q;
                 host_regs_rd_data[AJK_OSD_STAT_IDLE]       = host_idle;
-                host_regs_rd_data[AJK_OSD_STAT_BUSY]       = seq_busy;
+                host_regs_rd_data[AJK_OSD_STAT_BUSY]       = host_core_busy;
                 host_regs_rd_data[AJK_OSD_STAT_COMMITTING] = host_regs_committing;
                 host_regs_rd_data[AJK_OSD_STAT_ERR_LSB+:4] = host_regs_error_q;
             end

@@ -137,6 +137,10 @@ package ajk_osd_tb_pkg;
         ajk_osd_test_bypass_next_record test = new(env);
         return test;
       end
+      "busy_paired_job": begin
+        ajk_osd_test_busy_paired_job test = new(env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction

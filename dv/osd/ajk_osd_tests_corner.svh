@@ -72,3 +72,32 @@ class ajk_osd_test_bypass_next_record extends ajk_osd_test_perf;
   endtask
 endclass
 
+// A decode job that is paired while the output unit still offers the result of the job before
+// it, which the held result stream keeps there. The paired job has entered the core, so BUSY
+// must read 1 until the stream moves again.
+class ajk_osd_test_busy_paired_job extends ajk_osd_test;
+  function new(ajk_osd_env env);
+    super.new("busy_paired_job", env);
+  endfunction
+
+  virtual task body();
+    ajk_osd_config cfg = full_search(random_code("busy_paired_code", 0, 6));
+    ajk_osd_packet synds[$];
+    ajk_osd_packet softs[$];
+    env.program_ok(cfg);
+
+    // RESULT IN THE BUFFER, RESULT IN THE OUTPUT UNIT, THIRD JOB PAIRED
+    env.res_mon.hold = 1;
+    for (int n = 0; n < 3; n++) add_random_job(cfg, 40_000, synds, softs);
+    fork
+      env.send_streams(synds, softs);
+    join_none
+    env.wait_cycles(4_000);
+    expect_status_bits(1, 0, 1, "with a paired job waiting for the output unit");
+
+    env.res_mon.hold = 0;
+    env.wait_drained();
+    env.wait_idle("after the held results left");
+    expect_status_bits(1, 1, 0, "once drained");
+  endtask
+endclass
