@@ -141,6 +141,46 @@ Only the c1 role sends pair messages. A cluster type whose rows are equal
 gives every check of the row both roles, one in the cluster where it is c1
 and one where it is c2.
 
+Counting numbers
+~~~~~~~~~~~~~~~~
+
+Software sets ``W_REM`` and ``W_PAIR`` so that the evidence of every check
+is counted once. A pair message carries the evidence of both checks of its
+cluster, so it counts half for each. In every role that a check plays, an
+edge of the check gets ``W_REM`` when it is a remaining slot of that role and
+half of ``W_PAIR`` when it is a pair slot. The rule is that these weights,
+summed over every role that the check plays in every type, come to 1 on
+every edge of the check.
+
+A same-row type that covers every check gives each check one c1 role and
+one c2 role. With T such types the rule gives:
+
+- ``W_REM`` = 1/(2T) and ``W_PAIR`` = 1/T for every type.
+
+A self-mirror type names every cluster twice (see Commit rules), so the two
+roles of a check in it carry the evidence of one region twice, and both of
+its weights are halved again. A check that no type covers is plain and keeps
+weight 1.
+
+The codes of the latency target are the gross code, the one-type code, the
+two-type code (A = 1 + x + x², B = 1 + y + y²) and the three-type code
+(A = 1 + y + y², B = 1 + y² + x⁶y). The three 12 × 6 cluster codes have one
+block row, and each of their types is a same-row type over every check. In
+the register's sixteenths:
+
+==========  =====  ===========  ===========
+code        T      ``W_REM``    ``W_PAIR``
+==========  =====  ===========  ===========
+gross       0      unused       unused
+one-type    1      8 (1/2)      16 (1)
+two-type    2      4 (1/4)      8 (1/2)
+three-type  3      3 (≈ 1/6)    5 (≈ 1/3)
+==========  =====  ===========  ===========
+
+The three-type values are the nearest sixteenths. Each edge then gets
+between 15/16 and 18/16 of its check's evidence, depending on how many of
+its six roles use it as a pair slot.
+
 Commit rules
 ------------
 

@@ -167,7 +167,9 @@ whether or not the block is enabled or idle, and a partial ``WSTRB`` is
 answered SLVERR as on every register.
 
 ``PRIOR`` value −512 is used as −511. ``DAMPING`` is the fraction α in
-sixteenths. ``ITER_CAP`` may be 0, in which case only the prior check runs.
+sixteenths. ``W_REM`` and ``W_PAIR`` are counting numbers, which software
+sets by the rule in the algorithm notes (Counting numbers) so that every
+check's evidence is counted once. ``ITER_CAP`` may be 0, in which case only the prior check runs.
 
 Cluster type order
 ~~~~~~~~~~~~~~~~~~
