@@ -169,7 +169,8 @@ answered SLVERR as on every register.
 ``PRIOR`` value −512 is used as −511. ``DAMPING`` is the fraction α in
 sixteenths. ``W_REM`` and ``W_PAIR`` are counting numbers, which software
 sets by the rule in the algorithm notes (Counting numbers) so that every
-check's evidence is counted once. ``ITER_CAP`` may be 0, in which case only the prior check runs.
+check's evidence is counted once. ``ITER_CAP`` may be 0, in which case only
+the prior check runs.
 
 Cluster type order
 ~~~~~~~~~~~~~~~~~~
