@@ -141,6 +141,10 @@ package ajk_osd_tb_pkg;
         ajk_osd_test_busy_paired_job test = new(env);
         return test;
       end
+      "enable_orphan_packet": begin
+        ajk_osd_test_enable_orphan_packet test = new(env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction

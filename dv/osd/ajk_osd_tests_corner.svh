@@ -101,3 +101,62 @@ class ajk_osd_test_busy_paired_job extends ajk_osd_test;
     expect_status_bits(1, 1, 0, "once drained");
   endtask
 endclass
+
+// A packet whose record was lost waits in the FIFO when ENABLE is cleared. Behind a decoder
+// the next job's record follows its packet, which the decoder has taken through the
+// broadcaster. Clearing ENABLE must still drain the block: the first packet is retired, the
+// next job runs and the block becomes idle.
+class ajk_osd_test_enable_orphan_packet extends ajk_osd_test;
+  function new(ajk_osd_env env);
+    super.new("enable_orphan_packet", env);
+  endfunction
+
+  virtual task body();
+    ajk_code code = (env.max_rows >= 72) ? ajk_codes::gross() : max_code("orphan_code");
+    ajk_osd_config cfg = full_search(code);
+    ajk_osd_packet synds[$];
+    ajk_osd_packet softs[$];
+    bit stuck;
+    env.program_ok(cfg);
+    add_random_job(cfg, 40_000, synds, softs);
+    void'(softs.pop_back());
+    add_random_job(cfg, 40_000, synds, softs);
+    softs[0].after = null;
+    env.send_packet(synds[0]);
+    env.wait_cycles(50);
+    env.set_enable(0, 0);
+    expect_status_bits(0, 0, 0, "with a packet held whose record was lost and ENABLE clear");
+
+    // NEXT JOB, RECORD SENT WHETHER OR NOT ITS PACKET IS TAKEN
+    fork
+      begin
+        fork
+          env.send_packet(synds[1]);
+          begin
+            env.wait_cycles(200);
+            env.send_packet(softs[0]);
+          end
+        join_none
+        env.wait_cycles(3_000);
+        stuck = !synds[1].taken || !env.sb.drained();
+        // Nothing but a reset ends a refusal; it keeps the rest of the suite meaningful.
+        if (stuck) env.reset_assert();
+        disable fork;
+      end
+    join
+    env.recover();
+    if (stuck) begin
+      env.reset_release();
+      fail("ENABLE cleared with a packet whose record was lost: the next job's packet was refused and the block never drained");
+      return;
+    end
+    env.wait_idle("after the packet whose record was lost was retired");
+    if (results_with_error(0, AJK_OSD_JOB_UNPAIRED_SYND) != 1)
+      fail("the packet whose record was lost was not retired");
+    env.program_ok(cfg);
+    synds.delete();
+    softs.delete();
+    for (int n = 0; n < 2; n++) add_random_job(cfg, 40_000, synds, softs);
+    run(synds, softs);
+  endtask
+endclass
