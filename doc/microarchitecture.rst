@@ -711,7 +711,9 @@ signal                   width  meaning
 =======================  =====  ======================================================
 ``colgen_hx``            2·R    H·x̂ of bank b at [R·b + R − 1 : R·b], cleared by the
                                 first beat of a record into that bank
-``colgen_hx_busy``       1      a soft beat is given or still in the H·x̂ pipeline
+``colgen_hx_busy``       1      a beat of a record that has ended (a bank other than
+                                ``order_fill_bank``) is given or still in the H·x̂
+                                pipeline
 ``colgen_col_valid``     1      a beat of the chain's input stream
 ``colgen_col_synd``      1      the syndrome beat
 ``colgen_col_vec``       R      the column of H, or ``seq_syndrome`` on the syndrome beat
@@ -803,7 +805,9 @@ signal                   width  meaning
 
 The host takes ``ENABLE``'s gate of a soft record and of a syndrome packet
 from ``host_fifo_count`` and ``seq_rec_waiting``, and idle from its own
-inputs, ``order_rec_count`` and ``seq_busy``. For idle, a record counts as
+inputs, ``order_rec_count`` and ``seq_busy``. ``STATUS.BUSY`` is ``seq_busy``,
+or a paired record still held (``order_rec_count`` above ``seq_rec_waiting``),
+because a job enters the core once it is paired. For idle, a record counts as
 partly received until the cycle after its ``host_soft_done``. The host takes
 a result's length from ``cfg_corr_beats`` as it was in the last cycle before
 ``out_res_valid`` rose, because a commit can run while a result waits in the
