@@ -467,7 +467,8 @@ Two rules are checked only in part. That the logic leaves reset on the
 second rising edge after ``rst_n`` rises is checked only as no port being
 ready before that edge, because a port may be not ready in any cycle. That a
 taken abort ends its job at the first check that completes after it is held
-only to a bound of 200 cycles (``abort_mid_iteration``, ``abort_in_check``),
+only to the interface's bound of one iteration plus 40 cycles
+(``abort_mid_iteration``, ``abort_in_check``),
 because the checks are not seen at the ports.
 
 Three more tests check rules outside the table. ``reg_rules_edges`` writes
