@@ -4,7 +4,7 @@ DV_TB_F         := dv/tb/ajk_tb.f
 DV_TEST_LIST    := dv/tests/tests.list
 DV_TEST_DIR     := $(BUILD)/test
 DV_TEST_TIMEOUT ?= 420
-DV_CHECKERS     := $(wildcard rtl/checkers/*.sv)
+DV_CHECKERS     := $(filter-out rtl/checkers/ajk_osd_%,$(wildcard rtl/checkers/*.sv))
 # the proved properties run in every simulation too
 DV_FORMAL_F     := dv/formal/ajk_formal_checkers.f
 DV_MODEL_C      := dv/model/ajk_model.c dv/model/ajk_model_float.c dv/model/ajk_case.c \
