@@ -312,3 +312,75 @@ of 600 cycles) and found the faults below.
      - The property excludes the syndrome.
      - the chain's unit testbench and the chain checker's zero-exit
        assertion in every test
+
+Flush and drain
+---------------
+
+The post-processor's own tests found that a syndrome packet whose record was
+lost kept the block from draining (28). The fix, a flush command and a drained
+status on the decoder, was read by one reader with the requirements, the plan
+and the interface. That reader worked lone packets, lone and partial records,
+double and combined writes, backpressure and resets through it and found the
+other four faults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 28
+     - The decoder is reset alone after taking packet 14, whose record never
+       comes. With ``ENABLE`` cleared, packet 14 waits in the FIFO for good,
+       the block is never idle, and every commit and re-enable gets SLVERR
+       until a reset.
+     - serious
+     - ``CTRL.FLUSH`` retires every packet and record left without a
+       partner, and the decoder's ``STATUS.DRAINED`` tells software when the
+       last record has left it.
+     - ``enable_orphan_packet``, ``random_traffic`` on the ``orphan`` seed,
+       ``flush_lone_packet``, ``flush_lone_record``
+   * - 29
+     - The decoder is reset in the middle of a soft record and software
+       flushes. The flush waits for a last beat that never comes.
+     - serious
+     - A flush closes a packet or record partly received on either input
+       at once as short.
+     - ``flush_partial_packet``, ``flush_partial_record``, the chained test
+       (decoder reset in a soft record, then the drain procedure)
+   * - 30
+     - With the post-processor's FIFO full under result backpressure, the
+       decoder has taken the first beat of packet 6 and the post-processor
+       has not. Both ``ENABLE`` bits are cleared. Packet 6 would open a new
+       job in the post-processor and is refused, so the broadcaster never
+       gives the decoder beat 2, and the decoder is never idle.
+     - serious
+     - The drain procedure clears the decoder's ``ENABLE`` first and keeps
+       the post-processor enabled, with both result streams read, until the
+       decoder reads ``DRAINED``.
+     - the chained test (drain with the FIFO full and the result stream
+       held)
+   * - 31
+     - After a reset of the post-processor alone it is disabled with an
+       empty FIFO, so the decoder's records for jobs A to C would open jobs
+       and are refused. The decoder's soft buffer fills, its core stalls and
+       ``DRAINED`` never rises.
+     - serious
+     - While disabled the post-processor refuses no record, and retires a
+       record that finds no packet at once. Software configures and enables
+       it before it drains.
+     - ``disabled_record_retired``, the chained test (post-processor reset
+       alone, then configuration, enable and the drain procedure)
+   * - 32
+     - Software flushes without waiting for ``DRAINED``, enables again and
+       restarts its tags at 0. The old record of tag 0 pairs with the new
+       packet of tag 0, and that job decodes stale soft values with no
+       error.
+     - minor
+     - With 29 to 31 fixed no record can follow a drained flush, the
+       interface makes the procedure the only way to drain, and a disabled
+       post-processor retires a lone record at once instead of banking it.
+     - ``flush_stale_record``

@@ -132,7 +132,8 @@ offset       name            type  contents
 0x004        ``CTRL``        RW    ``ENABLE`` [0], ``ABORT`` [1] (reads 0),
                                    ``ABORT_TAG`` [15:8]
 0x008        ``STATUS``      RO    ``ENABLED`` [0], ``IDLE`` [1], ``BUSY`` [2],
-                                   ``COMMITTING`` [3], ``ERROR`` [7:4]
+                                   ``COMMITTING`` [3], ``ERROR`` [7:4],
+                                   ``DRAINED`` [8]
 0x00C        ``GEOMETRY``    CFG   ``LIFT_L`` [3:0], ``LIFT_M`` [7:4],
                                    ``BLOCK_ROWS`` [10:8], ``BLOCK_COLS`` [15:12]
 0x010        ``DECODE``      CFG   ``ITER_CAP`` [7:0], ``DAMPING`` [11:8],
@@ -160,6 +161,11 @@ offset       name            type  contents
 - ``COMMITTING`` is 1 while a configuration is being validated.
 - ``ERROR`` holds the code of the last failed commit, and is cleared by a
   successful one.
+- ``DRAINED`` is 1 when ``IDLE`` is 1 and both output buffers are empty: no
+  result and no soft record waits or is partly sent. Without the soft
+  output only the result buffer counts. It reads 1 once reset ends, and it
+  is what software waits for before it flushes a post-processor behind the
+  decoder (Post-processor, Flush and drain).
 
 With ``CLUSTER_ENABLE`` = 0, ``TYPES``, ``TYPE`` and ``WEIGHT`` read as 0.
 A write to them with every ``WSTRB`` bit set is answered OKAY and ignored,
@@ -419,7 +425,8 @@ released through a two-stage synchronizer. While the logic is in reset every
 ready and valid output is 0. Reset clears every writable register,
 ``STATUS.ERROR`` and every counter to zero, empties the syndrome FIFO and
 both order banks, drops the job in the core and the result buffer, and
-leaves ``CTRL.ENABLE`` at 0.
+leaves ``CTRL.ENABLE`` at 0. A flush in progress ends with the reset, and
+``CTRL.FLUSH`` reads 0.
 A packet partly received on either input is lost, and its sender must
 restart it from its first beat. A result partly sent is cut off without its
 ``tlast``, and the receiver must discard it. A register access that has not
@@ -439,7 +446,7 @@ writable register resets to 0.
 offset       name              type  contents
 ===========  ================  ====  ===========================================
 0x000        ``ID``            RO    0xA6D5 [31:16]
-0x004        ``CTRL``          RW    ``ENABLE`` [0]
+0x004        ``CTRL``          RW    ``ENABLE`` [0], ``FLUSH`` [1]
 0x008        ``STATUS``        RO    ``ENABLED`` [0], ``IDLE`` [1], ``BUSY`` [2],
                                      ``COMMITTING`` [3], ``ERROR`` [7:4]
 0x00C        ``GEOMETRY``      CFG   ``LIFT_L`` [3:0], ``LIFT_M`` [7:4],
@@ -463,21 +470,22 @@ offset       name              type  contents
 
 - ``ENABLED`` mirrors ``CTRL.ENABLE``.
 - ``IDLE`` is 1 when no packet is partly received on either input, the
-  syndrome FIFO and both order banks are empty and the core holds no job.
-  A result waiting in the result buffer does not count.
+  syndrome FIFO and both order banks are empty, the core holds no job and
+  no flush runs. A result waiting in the result buffer does not count.
 - ``BUSY`` is 1 while the core holds a job.
 - ``COMMITTING`` is 1 while a configuration is being validated.
 - ``ERROR`` holds the code of the last failed commit, and is cleared by a
   successful one.
 
 The counters are 32 bits and wrap. A packet or record counts when its
-``tlast`` beat is accepted, whatever its length, and a result when its
-``tlast`` beat is sent. ``BYP_COUNT`` counts results with ``OSD`` = 0 and
+``tlast`` beat is accepted, whatever its length, or when a flush closes it,
+and a result when its ``tlast`` beat is sent. ``BYP_COUNT`` counts results with ``OSD`` = 0 and
 ``ERROR`` = 0.
 
 The register access rules of the decoder hold, with these differences.
 ``CTRL`` has no abort, and every ``CTRL`` write that is not refused stores
-``ENABLE``. A write that changes ``ENABLE`` from 0 to 1 while idle starts a
+``ENABLE``. ``FLUSH`` reads 1 from the write that starts a flush until the
+flush ends (see Flush and drain), and writing it 0 has no effect. A write that changes ``ENABLE`` from 0 to 1 while idle starts a
 commit that takes at most 256 cycles, with the write response held until it
 ends. ``MODE`` is a configuration register like the others, so ``FORCE``
 changes only while the block is disabled and idle. A write to any RO
@@ -598,16 +606,20 @@ an ``UNPAIRED_SOFT`` result stands at the place of its record.
 Enable, idle and flow control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``ENABLE`` gates only a packet that would open a new job: the first beat of
-a syndrome packet unless more complete soft records wait in the order banks
-than the FIFO holds syndrome packets, and the first beat of a soft record
-unless the FIFO holds more syndrome packets than there are complete soft
-records waiting in the order banks. A packet that can complete a held record,
-and a record that can complete a held syndrome packet, are therefore always
-accepted, and clearing ``ENABLE`` drains the block. A record whose syndrome
-packet was lost is then retired by the next syndrome packet, which in turn
-waits for its own record. A packet already started is accepted through its
-``tlast``.
+``ENABLE`` gates only a syndrome packet that would open a new job: its
+first beat is refused while ``ENABLE`` is 0 unless more complete soft records
+wait in the order banks than the FIFO holds syndrome packets. A soft record
+is never refused by ``ENABLE``. A packet that can complete a held record,
+and every record, are therefore accepted while ``ENABLE`` is 0, and clearing
+``ENABLE`` drains the block. A packet already started is accepted through
+its ``tlast``.
+
+While ``ENABLE`` is 0 a complete record is also compared when the FIFO is
+empty, provided no syndrome packet is partly received, and is then retired
+at once with an ``UNPAIRED_SOFT`` result. So a disabled post-processor, for
+example after a reset of its own, never holds up the decoder's soft stream
+and never keeps a record for a later job of the same tag. A syndrome packet
+whose record was lost is left in the FIFO, and only a flush retires it.
 
 The syndrome input takes the first beat of a packet only while the FIFO,
 counting a packet being received, holds fewer than four packets. The soft
@@ -625,6 +637,51 @@ job runs while a result is held.
 A result that waits on backpressure does not keep the block from being
 idle, so a commit can run while results wait. Every such result keeps the
 number of correction beats of the configuration that decoded it.
+
+Flush and drain
+~~~~~~~~~~~~~~~
+
+A flush tells the block that nothing more is coming on either input. It is
+started by a ``CTRL`` write with ``FLUSH`` = 1 and ``ENABLE`` = 0 while
+``ENABLE`` is 0, answered OKAY at once. A write with ``FLUSH`` = 1 while
+``ENABLE`` is 1, or with both bits set, gets SLVERR and changes nothing.
+
+While the flush runs neither input accepts a beat. A packet or record partly
+received when the flush starts is closed at once as short: it takes the
+place of a complete one with a length error, and its tag is that of its first
+beat. Pairing then runs by its usual rules (see Pairing) on what the block
+holds. What is left without a partner is then retired, every syndrome packet
+with an ``UNPAIRED_SYND`` result, oldest first, and then every record with an
+``UNPAIRED_SOFT`` result in arrival order, whatever the length of each. The
+flush ends, and ``FLUSH`` reads 0, once the block is idle. Backpressure on
+the result stream only delays it, and the last result may still wait in the
+result buffer when it ends.
+
+Behind a decoder, software drains both blocks in this order:
+
+1. Clear the decoder's ``ENABLE``.
+2. Keep the post-processor enabled and read both result streams until the
+   decoder's ``STATUS.DRAINED`` reads 1. Every soft record the decoder owes
+   has then reached the post-processor.
+3. Clear the post-processor's ``ENABLE``, write ``FLUSH`` = 1 and read its
+   result stream until ``FLUSH`` reads 0.
+
+Both blocks are then idle, every syndrome packet that either block took has
+its result, and both can be configured. No record can reach the
+post-processor after step 3, so a later job of a reused tag never pairs with
+stale soft values. This procedure is the only way to drain the chain. Clearing
+both ``ENABLE`` bits at once can deadlock it, because a packet that the
+decoder has started but the post-processor has not would open a new job
+there and be refused, so the broadcaster would never give the decoder its
+next beat. A flush started before ``DRAINED`` could retire a packet whose
+record was still on its way.
+
+After a reset of the decoder alone, ``DRAINED`` reads 1 at once, and step 3
+retires the packets whose records were lost. After a reset of the
+post-processor alone, software first writes its configuration and enables
+it, so that the packets and records the decoder has begun can complete, and
+then drains from step 1. Records that reach the post-processor while it is
+disabled are retired at once (see Enable, idle and flow control).
 
 Post-processor budgets
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -660,6 +717,15 @@ CFG write (``MODE`` included) while enabled or busy    SLVERR, no change
 ``ENABLE`` cleared in the middle of a packet           the packet is accepted through ``tlast``
 ``ENABLE`` cleared with a syndrome packet held         its soft record is accepted, the job runs
 ``ENABLE`` cleared with a lone soft record held        the next syndrome packet is accepted
+record complete while disabled, FIFO empty             ``UNPAIRED_SOFT`` result at once, unless a
+                                                       syndrome packet is partly received
+``FLUSH`` while ``ENABLE`` is 1                        SLVERR, no change
+``FLUSH`` and ``ENABLE`` set in one write              SLVERR, no change
+``FLUSH`` while a flush runs                           OKAY, the running flush goes on
+``ENABLE`` 0 to 1 or CFG write while a flush runs      SLVERR, no change (the block is not idle)
+beat offered on either input while a flush runs        ``tready`` low until the flush ends
+packet or record partly received when a flush starts   closed as short, then paired or retired
+reset while a flush runs                               the flush ends, as every state in reset
 syndrome packet while the FIFO holds four              ``tready`` low until a packet leaves
 soft record while both order banks are taken           ``tready`` low until a bank is free
 soft record with no packet of its tag in the FIFO      ``UNPAIRED_SOFT`` result, packets stay

@@ -28,6 +28,7 @@
 
 /* CTRL and STATUS */
 #define AJK_OSD_CTRL_ENABLE       (1u << 0)
+#define AJK_OSD_CTRL_FLUSH        (1u << 1)
 #define AJK_OSD_STATUS_ENABLED    (1u << 0)
 #define AJK_OSD_STATUS_IDLE       (1u << 1)
 #define AJK_OSD_STATUS_BUSY       (1u << 2)

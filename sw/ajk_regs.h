@@ -32,6 +32,7 @@
 #define AJK_STATUS_BUSY         (1u << 2)
 #define AJK_STATUS_COMMITTING   (1u << 3)
 #define AJK_STATUS_ERROR(v)     (((v) >> 4) & 0xFu)
+#define AJK_STATUS_DRAINED      (1u << 8)
 
 /* GEOMETRY */
 #define AJK_GEOMETRY(l, m, rows, cols) \

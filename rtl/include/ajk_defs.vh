@@ -116,6 +116,7 @@ localparam integer AJK_STAT_IDLE      = 1;
 localparam integer AJK_STAT_BUSY      = 2;
 localparam integer AJK_STAT_COMMITTING = 3;
 localparam integer AJK_STAT_ERR_LSB   = 4;
+localparam integer AJK_STAT_DRAINED   = 8;
 
 // GEOMETRY fields
 localparam integer AJK_GEO_L_LSB      = 0;

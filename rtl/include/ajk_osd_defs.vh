@@ -106,6 +106,7 @@ localparam integer AJK_OSD_CAP_LAMBDA_LSB  = 25;  // 5 bits
 
 // CTRL fields
 localparam integer AJK_OSD_CTRL_ENABLE     = 0;
+localparam integer AJK_OSD_CTRL_FLUSH      = 1;
 
 // STATUS fields
 localparam integer AJK_OSD_STAT_ENABLED    = 0;
