@@ -162,6 +162,10 @@ int ajk_osd_model_reg_write(ajk_osd_model_t *m, uint32_t addr, uint32_t data, ui
   /* CTRL */
   if (addr == REG_CTRL) {
     int enable = (int)(data & 1u);
+    int flush = (int)((data >> 1) & 1u);
+    /* A flush starts only with ENABLE 0 written while it reads 0; whether one runs is the
+       testbench's to track, as it tracks IDLE. */
+    if (flush && (enable || m->enabled)) return AJK_OSD_RESP_SLVERR;
     if (enable && !m->enabled) {
       if (!idle) return AJK_OSD_RESP_SLVERR;
       return ajk_osd_model_commit(m) == AJK_OSD_M_CERR_NONE ? AJK_OSD_RESP_OKAY : AJK_OSD_RESP_SLVERR;

@@ -106,8 +106,8 @@ typedef struct {
 /* Parameters outside 1 .. full size are replaced by the full size, and the call returns -1. */
 int ajk_osd_model_init(ajk_osd_model_t *m, int max_rows, int max_cols, int max_singles, int max_lambda);
 int ajk_osd_model_reg_write(ajk_osd_model_t *m, uint32_t addr, uint32_t data, uint32_t strb, int idle);
-/* Counters read 0, and STATUS shows IDLE from idle and BUSY 0, because only the testbench
-   knows them. Returns the response. */
+/* Counters read 0, STATUS shows IDLE from idle and BUSY 0, and CTRL.FLUSH reads 0, because
+   only the testbench knows them. Returns the response. */
 int ajk_osd_model_reg_read(const ajk_osd_model_t *m, uint32_t addr, int idle, uint32_t *data);
 uint32_t ajk_osd_model_capacity(const ajk_osd_model_t *m);
 int ajk_osd_commit_check(const ajk_osd_regs_t *regs, int max_rows, int max_cols, int max_singles,

@@ -1441,7 +1441,12 @@ static void test_register_access(void) {
   EXPECT_EQ("CTRL 0 while not idle", ajk_osd_model_reg_write(&m, 0x004, 0, 0xF, 0), AJK_OSD_RESP_OKAY);
 
   /* enabled: CFG refused, MODE included; CTRL always writable */
-  EXPECT_EQ("enable", wr(&m, 0x004, 0xFFFFFFFFu), AJK_OSD_RESP_OKAY);
+  EXPECT_EQ("FLUSH with ENABLE", wr(&m, 0x004, 0xFFFFFFFFu), AJK_OSD_RESP_SLVERR);
+  EXPECT_EQ("FLUSH with ENABLE changes nothing", m.enabled, 0);
+  EXPECT_EQ("FLUSH while disabled", ajk_osd_model_reg_write(&m, 0x004, 2, 0xF, 0), AJK_OSD_RESP_OKAY);
+  EXPECT_EQ("FLUSH again while one runs", ajk_osd_model_reg_write(&m, 0x004, 0xFFFFFFFEu, 0xF, 0),
+            AJK_OSD_RESP_OKAY);
+  EXPECT_EQ("enable", wr(&m, 0x004, 0xFFFFFFFDu), AJK_OSD_RESP_OKAY);
   EXPECT_EQ("CTRL reads ENABLE only", (ajk_osd_model_reg_read(&m, 0x004, 1, &data), data), 1u);
   EXPECT_EQ("MODE while enabled", wr(&m, 0x300, 1), AJK_OSD_RESP_SLVERR);
   EXPECT_EQ("SEARCH while enabled", wr(&m, 0x304, 1), AJK_OSD_RESP_SLVERR);
@@ -1451,6 +1456,8 @@ static void test_register_access(void) {
   m.regs.row[0] = 0;  /* would fail a new commit */
   EXPECT_EQ("ENABLE 1 again does not commit", ajk_osd_model_reg_write(&m, 0x004, 1, 0xF, 0), AJK_OSD_RESP_OKAY);
   EXPECT_TRUE("still enabled without a commit", m.enabled && m.error == 0);
+  EXPECT_EQ("FLUSH while enabled", wr(&m, 0x004, 2), AJK_OSD_RESP_SLVERR);
+  EXPECT_TRUE("FLUSH while enabled changes nothing", m.enabled != 0);
   m.regs.row[0] = 1;
   EXPECT_EQ("disable while not idle", ajk_osd_model_reg_write(&m, 0x004, 0, 0xF, 0), AJK_OSD_RESP_OKAY);
   EXPECT_EQ("disabled", m.enabled, 0);
