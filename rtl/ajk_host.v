@@ -141,9 +141,10 @@ module ajk_host #(
     wire            host_commit_done;
     wire [     3:0] host_commit_error;
 
-    // INPUT STATE
+    // INPUT AND OUTPUT STATE
     wire            host_input_receiving;
     wire            host_input_full;
+    wire            host_output_empty;
 
     wire            unused_prot = ^{s_axil_awprot, s_axil_arprot};
 
@@ -151,6 +152,7 @@ module ajk_host #(
     // The output unit still reads the configuration while it packs the last
     // result, so a commit waits for it as well.
     wire            host_idle = !host_input_receiving && !host_input_full && !seq_busy && out_idle;
+    wire            host_drained = host_idle && host_output_empty;
 
     // REGISTER FILE
     ajk_host_regs #(
@@ -179,6 +181,7 @@ module ajk_host #(
         .s_axil_rdata          (s_axil_rdata),
         .s_axil_rresp          (s_axil_rresp),
         .host_idle             (host_idle),
+        .host_drained          (host_drained),
         .seq_busy              (seq_busy),
         .host_regs_commit_start(host_regs_commit_start),
         .host_commit_done      (host_commit_done),
@@ -324,7 +327,8 @@ module ajk_host #(
         .m_axis_soft_tready(m_axis_soft_tready),
         .m_axis_soft_tdata (m_axis_soft_tdata),
         .m_axis_soft_tuser (m_axis_soft_tuser),
-        .m_axis_soft_tlast (m_axis_soft_tlast)
+        .m_axis_soft_tlast (m_axis_soft_tlast),
+        .host_output_empty (host_output_empty)
     );
 
 endmodule

@@ -30,7 +30,10 @@ module ajk_host_output #(
     input  wire        m_axis_soft_tready,
     output wire [63:0] m_axis_soft_tdata,
     output wire [ 7:0] m_axis_soft_tuser,
-    output wire        m_axis_soft_tlast
+    output wire        m_axis_soft_tlast,
+
+    // BUFFER STATE
+    output wire host_output_empty
 );
 
     `include "ajk_defs.vh"
@@ -138,6 +141,7 @@ module ajk_host_output #(
             assign m_axis_soft_tdata  = host_output_soft_data_q[AJK_BEAT_W-1:0];
             assign m_axis_soft_tuser  = host_output_soft_tag_q;
             assign m_axis_soft_tlast  = host_output_soft_last;
+            assign host_output_empty  = !host_output_result_full_q && !host_output_soft_full_q;
         end else begin : g_no_soft
             reg host_output_soft_free_q;
 
@@ -154,6 +158,7 @@ module ajk_host_output #(
             assign m_axis_soft_tdata  = {AJK_BEAT_W{1'b0}};
             assign m_axis_soft_tuser  = {AJK_TAG_W{1'b0}};
             assign m_axis_soft_tlast  = 1'b0;
+            assign host_output_empty  = !host_output_result_full_q;
         end
     endgenerate
 

@@ -30,6 +30,7 @@ module ajk_host_regs #(
 
     // BLOCK STATE
     input wire host_idle,
+    input wire host_drained,
     input wire seq_busy,
 
     // COMMIT
@@ -386,6 +387,7 @@ module ajk_host_regs #(
                 host_regs_rd_data[AJK_STAT_BUSY]       = seq_busy;
                 host_regs_rd_data[AJK_STAT_COMMITTING] = host_regs_committing;
                 host_regs_rd_data[AJK_STAT_ERR_LSB+:4] = host_regs_error_q;
+                host_regs_rd_data[AJK_STAT_DRAINED]    = host_drained;
             end
             SEL_GEOMETRY: begin
                 host_regs_rd_data[AJK_GEO_L_LSB+:4]    = host_regs_lift_l_q;

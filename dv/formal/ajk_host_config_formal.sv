@@ -30,6 +30,7 @@ module ajk_host_config_formal #(
 
     // BLOCK STATE
     input wire host_idle,
+    input wire host_drained,
     input wire seq_busy,
 
     // CONTROL
@@ -133,6 +134,7 @@ module ajk_host_config_formal #(
         .s_axil_rdata          (s_axil_rdata),
         .s_axil_rresp          (s_axil_rresp),
         .host_idle             (host_idle),
+        .host_drained          (host_drained),
         .seq_busy              (seq_busy),
         .host_regs_commit_start(host_regs_commit_start),
         .host_commit_done      (host_commit_done),

@@ -27,6 +27,7 @@ module ajk_host_output_formal #(
   wire [63:0] m_axis_soft_tdata;
   wire [ 7:0] m_axis_soft_tuser;
   wire        m_axis_soft_tlast;
+  wire        host_output_empty;
 
   ajk_host_output #(
       .SOFT_OUTPUT_ENABLE(SOFT_OUTPUT_ENABLE)
@@ -50,7 +51,8 @@ module ajk_host_output_formal #(
       .m_axis_soft_tready(m_axis_soft_tready),
       .m_axis_soft_tdata (m_axis_soft_tdata),
       .m_axis_soft_tuser (m_axis_soft_tuser),
-      .m_axis_soft_tlast (m_axis_soft_tlast)
+      .m_axis_soft_tlast (m_axis_soft_tlast),
+      .host_output_empty (host_output_empty)
   );
 
   ajk_host_output_props #(
@@ -79,6 +81,7 @@ module ajk_host_output_formal #(
       .m_axis_soft_tdata (m_axis_soft_tdata),
       .m_axis_soft_tuser (m_axis_soft_tuser),
       .m_axis_soft_tlast (m_axis_soft_tlast),
+      .host_output_empty (host_output_empty),
       .check_pick        (check_pick)
   );
 

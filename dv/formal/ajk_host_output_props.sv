@@ -26,6 +26,7 @@ module ajk_host_output_props #(
     input wire [      63:0] m_axis_soft_tdata,
     input wire [       7:0] m_axis_soft_tuser,
     input wire              m_axis_soft_tlast,
+    input wire              host_output_empty,
     input wire [       6:0] check_pick  // beat whose data is compared, free in the proof
 );
 
@@ -242,6 +243,10 @@ module ajk_host_output_props #(
       host_output_res_tlast :
       assert property (@(posedge clk) disable iff (!rst_n)
           !m_axis_res_tvalid || m_axis_res_tlast == (res_left_q == 7'd1));
+
+      host_output_empty_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          host_output_empty == (!res_held_q && (SOFT_OUTPUT_ENABLE == 0 || !soft_held_q)));
 
       host_output_res_stable :
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -41,6 +41,7 @@ module ajk_host_checker #(
     // INTERNAL STATE
     input logic                 host_input_receiving,
     input logic                 host_idle,
+    input logic                 host_drained,
     input logic                 host_regs_commit_start,
     input logic                 host_commit_done,
     input logic [3:0]           host_commit_error,
@@ -215,6 +216,8 @@ module ajk_host_checker #(
                      s_axil_rvalid || s_axis_synd_tready || m_axis_res_tvalid ||
                      m_axis_soft_tvalid || host_job_valid || host_abort_valid ||
                      host_res_ready || host_soft_ready || cfg_enable));
+    a_drained_after_reset: assert property (@(posedge clk)
+        $rose(rst_n) |-> host_drained);
     /* verilator lint_on SYNCASYNCNET */
 
     // REGISTER BUS
@@ -343,6 +346,11 @@ module ajk_host_checker #(
         end
     endgenerate
 
+    // DRAINED
+    a_drained: assert property (@(posedge clk) disable iff (!rst_n)
+        host_drained == (host_idle && !m_axis_res_tvalid &&
+                         (SOFT_OUTPUT_ENABLE == 0 || !m_axis_soft_tvalid)));
+
     // COVER
     c_commit_pass: cover property (@(posedge clk) disable iff (!rst_n)
         host_commit_done && host_commit_error == 4'd0);
@@ -356,6 +364,8 @@ module ajk_host_checker #(
         m_axis_res_tvalid && !m_axis_res_tready);
     c_enable_drop_in_packet: cover property (@(posedge clk) disable iff (!rst_n)
         host_input_receiving && !cfg_enable);
+    c_idle_not_drained: cover property (@(posedge clk) disable iff (!rst_n)
+        host_idle && !host_drained);
 
 endmodule
 
