@@ -103,44 +103,44 @@ module ajk_seq #(
     reg seq_abort_pending;
 
     // BEAT GENERATOR CONTROL
-    wire beat_busy;
-    wire beat_iter_done;
-    wire beat_load;
-    reg beat_go;
-    wire beat_stop;
+    wire seq_beat_busy;
+    wire seq_beat_iter_done;
+    wire seq_beat_load;
+    reg seq_beat_go;
+    wire seq_beat_stop;
 
     // EVENTS
-    wire flooding = !cfg_layered;
-    wire all_idle = !beat_busy && msg_idle && cnu_idle && clu_idle && vnu_idle;
-    wire chk_pass = (out_chk_resid == {AJK_RESID_W{1'b0}});
-    wire chk_done = out_chk_done && seq_chk_busy;
-    wire chk_end = chk_done && (chk_pass || seq_chk_final || seq_abort_pending);
-    wire chk_continue = chk_done && !chk_end;
-    wire acc_last = vnu_acc_last && (seq_state == ST_RUN) && !chk_end;
-    wire iter_more = (seq_iter_run < cfg_iter_cap);
-    wire cap_zero = (cfg_iter_cap == {ITER_W{1'b0}});
+    wire seq_flooding = !cfg_layered;
+    wire seq_all_idle = !seq_beat_busy && msg_idle && cnu_idle && clu_idle && vnu_idle;
+    wire seq_chk_pass = (out_chk_resid == {AJK_RESID_W{1'b0}});
+    wire seq_chk_done = out_chk_done && seq_chk_busy;
+    wire seq_chk_end = seq_chk_done && (seq_chk_pass || seq_chk_final || seq_abort_pending);
+    wire seq_chk_continue = seq_chk_done && !seq_chk_end;
+    wire seq_acc_last = vnu_acc_last && (seq_state == ST_RUN) && !seq_chk_end;
+    wire seq_iter_more = (seq_iter_run < cfg_iter_cap);
+    wire seq_cap_zero = (cfg_iter_cap == {ITER_W{1'b0}});
 
     // An iteration ends at the drain of its last group. In flooding it may have
     // to wait for the check of the previous estimate, because out holds one
     // estimate under check at a time.
-    wire layer_next = acc_last && !flooding && !beat_iter_done;
-    wire iter_drained = acc_last && (flooding || beat_iter_done);
-    wire swap_now     = flooding && ((iter_drained && (!seq_chk_busy || chk_continue)) ||
-                                     ((seq_state == ST_HOLD) && chk_continue));
-    wire snap_now = flooding ? swap_now : iter_drained;
+    wire seq_layer_next = seq_acc_last && !seq_flooding && !seq_beat_iter_done;
+    wire seq_iter_drained = seq_acc_last && (seq_flooding || seq_beat_iter_done);
+    wire seq_swap_now     = seq_flooding && ((seq_iter_drained && (!seq_chk_busy || seq_chk_continue)) ||
+                                     ((seq_state == ST_HOLD) && seq_chk_continue));
+    wire seq_snap_now = seq_flooding ? seq_swap_now : seq_iter_drained;
 
     // The next job waits for the packing of the previous one, which still reads the
     // posteriors and the last checked estimate.
     assign seq_job_take   = host_job_valid && (seq_state == ST_IDLE) && out_idle;
     assign seq_busy       = (seq_state != ST_IDLE);
     assign seq_job_start  = (seq_state == ST_START);
-    assign seq_flood_swap = swap_now;
-    assign seq_layer_end  = acc_last && !flooding;
-    assign seq_snapshot   = (seq_state == ST_START) || snap_now;
+    assign seq_flood_swap = seq_swap_now;
+    assign seq_layer_end  = seq_acc_last && !seq_flooding;
+    assign seq_snapshot   = (seq_state == ST_START) || seq_snap_now;
     assign seq_chk_start  = (seq_state == ST_PRIOR_CHK) || (seq_state == ST_CHK);
-    assign seq_done_valid = (seq_state == ST_END) && all_idle && out_done_ready;
-    assign beat_load      = seq_job_take && (host_job_error == AJK_JOB_OK);
-    assign beat_stop      = (seq_state == ST_END) || chk_end;
+    assign seq_done_valid = (seq_state == ST_END) && seq_all_idle && out_done_ready;
+    assign seq_beat_load  = seq_job_take && (host_job_error == AJK_JOB_OK);
+    assign seq_beat_stop  = (seq_state == ST_END) || seq_chk_end;
 
     // JOB CONTROL
     // The next group is released in the cycle of the swap or layer end, so its
@@ -149,15 +149,15 @@ module ajk_seq #(
     // as they are after a job start, swap or layer end of the same cycle.
     always @(*) begin
         case (seq_state)
-            ST_START:    beat_go = flooding && !cap_zero;
-            ST_RUN:      beat_go = layer_next || (swap_now && iter_more);
-            ST_HOLD:     beat_go = swap_now && iter_more;
-            ST_WAIT_CHK: beat_go = chk_continue;
-            default:     beat_go = 1'b0;
+            ST_START:    seq_beat_go = seq_flooding && !seq_cap_zero;
+            ST_RUN:      seq_beat_go = seq_layer_next || (seq_swap_now && seq_iter_more);
+            ST_HOLD:     seq_beat_go = seq_swap_now && seq_iter_more;
+            ST_WAIT_CHK: seq_beat_go = seq_chk_continue;
+            default:     seq_beat_go = 1'b0;
         endcase
     end
 
-    wire iter_go = beat_go && beat_iter_done;
+    wire seq_iter_go = seq_beat_go && seq_beat_iter_done;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -173,19 +173,19 @@ module ajk_seq #(
                     seq_state <= ST_PRIOR_CHK;
                 end
                 ST_PRIOR_CHK: begin
-                    seq_state <= (flooding && !cap_zero) ? ST_RUN : ST_WAIT_CHK;
+                    seq_state <= (seq_flooding && !seq_cap_zero) ? ST_RUN : ST_WAIT_CHK;
                 end
                 ST_RUN: begin
-                    if (chk_end) begin
+                    if (seq_chk_end) begin
                         seq_state <= ST_END;
-                    end else if (iter_drained) begin
-                        seq_state <= snap_now ? ST_CHK : ST_HOLD;
+                    end else if (seq_iter_drained) begin
+                        seq_state <= seq_snap_now ? ST_CHK : ST_HOLD;
                     end
                 end
                 ST_HOLD: begin
-                    if (chk_end) begin
+                    if (seq_chk_end) begin
                         seq_state <= ST_END;
-                    end else if (chk_continue) begin
+                    end else if (seq_chk_continue) begin
                         seq_state <= ST_CHK;
                     end
                 end
@@ -193,9 +193,9 @@ module ajk_seq #(
                     seq_state <= (seq_iter_run != seq_iter_end) ? ST_RUN : ST_WAIT_CHK;
                 end
                 ST_WAIT_CHK: begin
-                    if (chk_end) begin
+                    if (seq_chk_end) begin
                         seq_state <= ST_END;
-                    end else if (chk_continue) begin
+                    end else if (seq_chk_continue) begin
                         seq_state <= ST_RUN;
                     end
                 end
@@ -222,11 +222,11 @@ module ajk_seq #(
             seq_iter_end <= {ITER_W{1'b0}};
             seq_bank     <= 1'b0;
         end else begin
-            if (iter_go) begin
+            if (seq_iter_go) begin
                 seq_iter_run <= seq_iter_run + 1'b1;
                 seq_bank     <= !seq_bank;
             end
-            if (iter_drained) begin
+            if (seq_iter_drained) begin
                 seq_iter_end <= seq_iter_run;
             end
         end
@@ -241,7 +241,7 @@ module ajk_seq #(
         end else if (seq_state == ST_PRIOR_CHK) begin
             seq_chk_busy  <= 1'b1;
             seq_chk_iter  <= {ITER_W{1'b0}};
-            seq_chk_final <= cap_zero;
+            seq_chk_final <= seq_cap_zero;
         end else if (seq_state == ST_CHK) begin
             seq_chk_busy  <= 1'b1;
             seq_chk_iter  <= seq_iter_end;
@@ -254,15 +254,15 @@ module ajk_seq #(
     // ABORT
     // A request counts only for a check that completes in a later cycle, and
     // only while the job's final check is still to come.
-    wire abort_take = host_abort_valid && seq_busy && !seq_job_bad &&
-                      (seq_state != ST_END) && !chk_end && (host_abort_tag == seq_done_tag);
+    wire seq_abort_take = host_abort_valid && seq_busy && !seq_job_bad &&
+                      (seq_state != ST_END) && !seq_chk_end && (host_abort_tag == seq_done_tag);
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             seq_abort_pending <= 1'b0;
         end else if (seq_job_take || seq_done_valid) begin
             seq_abort_pending <= 1'b0;
-        end else if (abort_take) begin
+        end else if (seq_abort_take) begin
             seq_abort_pending <= 1'b1;
         end
     end
@@ -281,29 +281,29 @@ module ajk_seq #(
             seq_done_iter    <= 8'd0;
             seq_done_aborted <= 1'b0;
             seq_done_error   <= host_job_error;
-        end else if (chk_end) begin
+        end else if (seq_chk_end) begin
             seq_done_iter    <= seq_chk_iter;
-            seq_done_aborted <= seq_abort_pending && !chk_pass;
+            seq_done_aborted <= seq_abort_pending && !seq_chk_pass;
         end
     end
 
     // SYNDROME
-    wire [4*LANES-1:0] unpack_words;
+    wire [4*LANES-1:0] seq_unpack_words;
 
     ajk_seq_unpack #(
         .LANES(LANES)
     ) u_unpack (
-        .unpack_syndrome(host_job_syndrome),
-        .cfg_fold2      (cfg_fold2),
-        .cfg_lane_count (cfg_lane_count),
-        .cfg_lift_m     (cfg_lift_m),
-        .cfg_rows       (cfg_rows),
-        .unpack_words   (unpack_words)
+        .seq_unpack_syndrome(host_job_syndrome),
+        .cfg_fold2          (cfg_fold2),
+        .cfg_lane_count     (cfg_lane_count),
+        .cfg_lift_m         (cfg_lift_m),
+        .cfg_rows           (cfg_rows),
+        .seq_unpack_words   (seq_unpack_words)
     );
 
     always @(posedge clk) begin
         if (seq_job_take) begin
-            seq_syndrome <= unpack_words;
+            seq_syndrome <= seq_unpack_words;
         end
     end
 
@@ -330,11 +330,11 @@ module ajk_seq #(
         .cfg_cpass_row2     (cfg_cpass_row2),
         .cfg_cpass_engine_en(cfg_cpass_engine_en),
         .cfg_cpass_entry    (cfg_cpass_entry),
-        .beat_load          (beat_load),
-        .beat_go            (beat_go),
-        .beat_stop          (beat_stop),
-        .beat_busy          (beat_busy),
-        .beat_iter_done     (beat_iter_done),
+        .seq_beat_load      (seq_beat_load),
+        .seq_beat_go        (seq_beat_go),
+        .seq_beat_stop      (seq_beat_stop),
+        .seq_beat_busy      (seq_beat_busy),
+        .seq_beat_iter_done (seq_beat_iter_done),
         .seq_syndrome       (seq_syndrome),
         .seq_rd_valid       (seq_rd_valid),
         .seq_rd_post_word   (seq_rd_post_word),
@@ -350,29 +350,29 @@ module ajk_seq #(
     // OSCILLATION COUNTS
     generate
         if (SOFT_OUTPUT_ENABLE != 0) begin : g_osc
-            reg osc_snap_valid;
-            reg osc_snap_prior;
+            reg seq_osc_snap_valid;
+            reg seq_osc_snap_prior;
 
             always @(posedge clk or negedge rst_n) begin
                 if (!rst_n) begin
-                    osc_snap_valid <= 1'b0;
-                    osc_snap_prior <= 1'b0;
+                    seq_osc_snap_valid <= 1'b0;
+                    seq_osc_snap_prior <= 1'b0;
                 end else begin
-                    osc_snap_valid <= seq_snapshot;
-                    osc_snap_prior <= (seq_state == ST_START);
+                    seq_osc_snap_valid <= seq_snapshot;
+                    seq_osc_snap_prior <= (seq_state == ST_START);
                 end
             end
 
             ajk_seq_osc #(
                 .LANES(LANES)
             ) u_osc (
-                .clk           (clk),
-                .rst_n         (rst_n),
-                .osc_clear     (seq_job_start),
-                .osc_snap_valid(osc_snap_valid),
-                .osc_snap_prior(osc_snap_prior),
-                .vnu_snap      (vnu_snap),
-                .seq_osc_count (seq_osc_count)
+                .clk               (clk),
+                .rst_n             (rst_n),
+                .seq_osc_clear     (seq_job_start),
+                .seq_osc_snap_valid(seq_osc_snap_valid),
+                .seq_osc_snap_prior(seq_osc_snap_prior),
+                .vnu_snap          (vnu_snap),
+                .seq_osc_count     (seq_osc_count)
             );
         end else begin : g_no_osc
             wire unused_snap = ^vnu_snap;

@@ -3,18 +3,18 @@
 module ajk_seq_unpack #(
     parameter integer LANES = 121
 ) (
-    input  wire [143:0]         unpack_syndrome,  // natural order
-    input  wire                 cfg_fold2,
-    input  wire [6:0]           cfg_lane_count,
-    input  wire [3:0]           cfg_lift_m,
-    input  wire [7:0]           cfg_rows,
-    output wire [4*LANES-1:0]   unpack_words
+    input  wire [      143:0] seq_unpack_syndrome,  // natural order
+    input  wire               cfg_fold2,
+    input  wire [        6:0] cfg_lane_count,
+    input  wire [        3:0] cfg_lift_m,
+    input  wire [        7:0] cfg_rows,
+    output wire [4*LANES-1:0] seq_unpack_words
 );
 
-`include "ajk_defs.vh"
+    `include "ajk_defs.vh"
 
-    localparam integer CHECKS  = AJK_MAX_ROWS;
-    localparam integer WORDS   = AJK_CHECK_WORDS;
+    localparam integer CHECKS = AJK_MAX_ROWS;
+    localparam integer WORDS = AJK_CHECK_WORDS;
     localparam integer SHIFT_W = 9;
 
     // An m can reach the two-word fold only if some even l gives l*m above LANES
@@ -38,50 +38,50 @@ module ajk_seq_unpack #(
     genvar row;
 
     // VALID CHECKS
-    wire [CHECKS-1:0] checks_used;
-    wire [CHECKS-1:0] checks_in;
+    wire [CHECKS-1:0] seq_unpack_checks_used;
+    wire [CHECKS-1:0] seq_unpack_checks_in;
 
     generate
         for (lane = 0; lane < CHECKS; lane = lane + 1) begin : g_check_mask
-            assign checks_used[lane] = (lane < cfg_rows);
+            assign seq_unpack_checks_used[lane] = (lane < cfg_rows);
         end
     endgenerate
 
-    assign checks_in = unpack_syndrome & checks_used;
+    assign seq_unpack_checks_in = seq_unpack_syndrome & seq_unpack_checks_used;
 
     // LANES IN USE
-    wire [LANES-1:0] lanes_used;
+    wire [LANES-1:0] seq_unpack_lanes_used;
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_mask
-            assign lanes_used[lane] = (lane < cfg_lane_count);
+            assign seq_unpack_lanes_used[lane] = (lane < cfg_lane_count);
         end
     endgenerate
 
     // ONE-WORD FOLD
     // A block row is N = l*m contiguous checks, so check word R is the syndrome
     // shifted down by R*N.
-    wire [SHIFT_W-1:0] block_size  = {2'b00, cfg_lane_count};
-    wire [SHIFT_W-1:0] block_size2 = {1'b0, cfg_lane_count, 1'b0};
-    wire [SHIFT_W-1:0] block_size3 = block_size + block_size2;
-    wire [SHIFT_W-1:0] word_shift [0:WORDS-1];
-    wire [LANES-1:0]   fold1_words [0:WORDS-1];
+    wire [SHIFT_W-1:0] seq_unpack_block_size = {2'b00, cfg_lane_count};
+    wire [SHIFT_W-1:0] seq_unpack_block_size2 = {1'b0, cfg_lane_count, 1'b0};
+    wire [SHIFT_W-1:0] seq_unpack_block_size3 = seq_unpack_block_size + seq_unpack_block_size2;
+    wire [SHIFT_W-1:0] seq_unpack_word_shift[0:WORDS-1];
+    wire [LANES-1:0] seq_unpack_fold1_words[0:WORDS-1];
 
-    assign word_shift[0] = {SHIFT_W{1'b0}};
-    assign word_shift[1] = block_size;
-    assign word_shift[2] = block_size2;
-    assign word_shift[3] = block_size3;
+    assign seq_unpack_word_shift[0] = {SHIFT_W{1'b0}};
+    assign seq_unpack_word_shift[1] = seq_unpack_block_size;
+    assign seq_unpack_word_shift[2] = seq_unpack_block_size2;
+    assign seq_unpack_word_shift[3] = seq_unpack_block_size3;
 
     generate
         for (word = 0; word < WORDS; word = word + 1) begin : g_fold1
-            wire [CHECKS-1:0] shifted = checks_in >> word_shift[word];
+            wire [CHECKS-1:0] shifted = seq_unpack_checks_in >> seq_unpack_word_shift[word];
 
             if (LANES >= CHECKS) begin : g_wide
-                assign fold1_words[word] = {{(LANES - CHECKS) {1'b0}}, shifted};
+                assign seq_unpack_fold1_words[word] = {{(LANES - CHECKS) {1'b0}}, shifted};
             end else begin : g_narrow
                 wire unused_tail = ^shifted[CHECKS-1:LANES];
 
-                assign fold1_words[word] = shifted[LANES-1:0];
+                assign seq_unpack_fold1_words[word] = shifted[LANES-1:0];
             end
         end
     endgenerate
@@ -92,12 +92,12 @@ module ajk_seq_unpack #(
     // block row (2N checks), which only reduced LANES can reach.
     localparam integer FOLD2_ROWS = WORDS / 2;
 
-    wire [LANES-1:0] fold2_words [0:WORDS-1];
+    wire [LANES-1:0] seq_unpack_fold2_words[0:WORDS-1];
 
     generate
         for (row = 0; row < FOLD2_ROWS; row = row + 1) begin : g_fold2_row
-            wire [CHECKS-1:0] row_checks = (row == 0) ? checks_in : (checks_in >> block_size2);
-            wire [LANES-1:0]  row_pattern [0:2*AJK_MAX_LIFT+1];
+            wire [CHECKS-1:0] row_checks = (row == 0) ? seq_unpack_checks_in : (seq_unpack_checks_in >> seq_unpack_block_size2);
+            wire [LANES-1:0] row_pattern[0:2*AJK_MAX_LIFT+1];
 
             assign row_pattern[0] = {LANES{1'b0}};
             assign row_pattern[1] = {LANES{1'b0}};
@@ -126,16 +126,16 @@ module ajk_seq_unpack #(
                 end
             end
 
-            assign fold2_words[2*row]   = row_pattern[2*AJK_MAX_LIFT];
-            assign fold2_words[2*row+1] = row_pattern[2*AJK_MAX_LIFT+1];
+            assign seq_unpack_fold2_words[2*row]   = row_pattern[2*AJK_MAX_LIFT];
+            assign seq_unpack_fold2_words[2*row+1] = row_pattern[2*AJK_MAX_LIFT+1];
         end
     endgenerate
 
     // SELECT
     generate
         for (word = 0; word < WORDS; word = word + 1) begin : g_select
-            assign unpack_words[word*LANES+:LANES] = lanes_used &
-                (cfg_fold2 ? fold2_words[word] : fold1_words[word]);
+            assign seq_unpack_words[word*LANES+:LANES] = seq_unpack_lanes_used &
+                (cfg_fold2 ? seq_unpack_fold2_words[word] : seq_unpack_fold1_words[word]);
         end
     endgenerate
 

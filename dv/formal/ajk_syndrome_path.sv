@@ -21,15 +21,15 @@ module ajk_syndrome_path #(
     input wire [7:0] cfg_rows,
 
     // SEQUENCER
-    input  wire                 seq_idle,  // sequencer and output unit both idle
-    output wire                 seq_job_take,
-    output wire                 host_job_valid,
-    output wire [        7:0]   host_job_tag,
-    output wire [        1:0]   host_job_error,
-    output wire [      143:0]   host_job_syndrome,
-    output wire                 host_input_receiving,
-    output wire                 host_input_full,
-    output reg  [4*LANES-1:0]   seq_syndrome
+    input  wire               seq_idle,              // sequencer and output unit both idle
+    output wire               seq_job_take,
+    output wire               host_job_valid,
+    output wire [        7:0] host_job_tag,
+    output wire [        1:0] host_job_error,
+    output wire [      143:0] host_job_syndrome,
+    output wire               host_input_receiving,
+    output wire               host_input_full,
+    output reg  [4*LANES-1:0] seq_syndrome
 );
 
     `include "ajk_defs.vh"
@@ -55,24 +55,24 @@ module ajk_syndrome_path #(
     );
 
     // SEQUENCER SIDE
-    wire [4*LANES-1:0] unpack_words;
+    wire [4*LANES-1:0] seq_unpack_words;
 
     assign seq_job_take = host_job_valid && seq_idle;
 
     ajk_seq_unpack #(
         .LANES(LANES)
     ) u_unpack (
-        .unpack_syndrome(host_job_syndrome),
-        .cfg_fold2      (cfg_fold2),
-        .cfg_lane_count (cfg_lane_count),
-        .cfg_lift_m     (cfg_lift_m),
-        .cfg_rows       (cfg_rows),
-        .unpack_words   (unpack_words)
+        .seq_unpack_syndrome(host_job_syndrome),
+        .cfg_fold2          (cfg_fold2),
+        .cfg_lane_count     (cfg_lane_count),
+        .cfg_lift_m         (cfg_lift_m),
+        .cfg_rows           (cfg_rows),
+        .seq_unpack_words   (seq_unpack_words)
     );
 
     always @(posedge clk) begin
         if (seq_job_take) begin
-            seq_syndrome <= unpack_words;
+            seq_syndrome <= seq_unpack_words;
         end
     end
 
