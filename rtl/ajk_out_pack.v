@@ -5,39 +5,39 @@ module ajk_out_pack #(
     parameter integer SOFT_OUTPUT_ENABLE = 1,
     parameter integer FIELD_W            = (SOFT_OUTPUT_ENABLE != 0) ? 17 : 1
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // CONFIGURATION
-    input  wire [3:0]               cfg_lift_l,
-    input  wire [3:0]               cfg_lift_m,
-    input  wire                     cfg_fold2,
-    input  wire [6:0]               cfg_lane_count,
-    input  wire [3:0]               cfg_block_cols,
+    input wire [3:0] cfg_lift_l,
+    input wire [3:0] cfg_lift_m,
+    input wire       cfg_fold2,
+    input wire [6:0] cfg_lane_count,
+    input wire [3:0] cfg_block_cols,
 
     // SOURCES IN FOLD LAYOUT
-    input  wire [8*LANES-1:0]       out_snap_last,
-    input  wire [8*LANES*17-1:0]    vnu_post,
-    input  wire [8*LANES*4-1:0]     seq_osc_count,
+    input wire [   8*LANES-1:0] out_snap_last,
+    input wire [8*LANES*17-1:0] vnu_post,
+    input wire [ 8*LANES*4-1:0] seq_osc_count,
 
     // CONTROL
-    input  wire                     pack_start,
-    input  wire                     pack_zero,     // with pack_start, an all-zero record
-    output reg                      pack_busy,
-    output wire                     pack_last,     // the record is complete after this cycle
-    output reg  [288*FIELD_W-1:0]   pack_record    // per column: correction, then the soft field
+    input  wire                   out_pack_start,
+    input  wire                   out_pack_zero,   // with out_pack_start, an all-zero record
+    output reg                    out_pack_busy,
+    output wire                   out_pack_last,   // the record is complete after this cycle
+    output reg  [288*FIELD_W-1:0] out_pack_record  // per column: correction, then the soft field
 );
 
-`include "ajk_defs.vh"
+    `include "ajk_defs.vh"
 
-    localparam integer WORDS       = AJK_POST_WORDS;
-    localparam integer COLUMNS     = AJK_MAX_COLUMNS;
-    localparam integer POST_W      = AJK_POST_W;
-    localparam integer OSC_W       = AJK_OSC_W;
+    localparam integer WORDS = AJK_POST_WORDS;
+    localparam integer COLUMNS = AJK_MAX_COLUMNS;
+    localparam integer POST_W = AJK_POST_W;
+    localparam integer OSC_W = AJK_OSC_W;
     localparam integer SOFT_POST_W = AJK_SOFT_POST_W;
     localparam integer SHIFT_LEVELS = AJK_LANE_CNT_W;
-    localparam integer RAW_W       = (SOFT_OUTPUT_ENABLE != 0) ? 1 + OSC_W + POST_W : 1;
-    localparam integer STEP_W      = AJK_PWORD_W;
+    localparam integer RAW_W = (SOFT_OUTPUT_ENABLE != 0) ? 1 + OSC_W + POST_W : 1;
+    localparam integer STEP_W = AJK_PWORD_W;
 
     // FOLD GEOMETRY
     // A lift folds into two words only for the (l, m) pairs that fold2_lift
@@ -45,10 +45,10 @@ module ajk_out_pack #(
     function integer fold2_lift;
         input integer lanes;
         input integer position;  // position in the list, or -1 for the list length
-        input integer field;     // 0 count, 1 l, 2 m
-        integer       lift_l;
-        integer       lift_m;
-        integer       found;
+        input integer field;  // 0 count, 1 l, 2 m
+        integer lift_l;
+        integer lift_m;
+        integer found;
         begin
             fold2_lift = 0;
             found      = 0;
@@ -72,10 +72,10 @@ module ajk_out_pack #(
     function integer fold2_limit;
         input integer lanes;
         input integer want_pairs;
-        integer       position;
-        integer       lift_l;
-        integer       lift_m;
-        integer       pairs;
+        integer position;
+        integer lift_l;
+        integer lift_m;
+        integer pairs;
         begin
             fold2_limit = 0;
             for (position = 0; position < fold2_lift(lanes, -1, 0); position = position + 1) begin
@@ -109,41 +109,41 @@ module ajk_out_pack #(
     localparam integer FOLD2_LIFTS = fold2_lift(LANES, -1, 0);
     localparam integer FOLD2_LANES = fold2_limit(LANES, 0);
     localparam integer FOLD2_PAIRS = fold2_limit(LANES, 1);
-    localparam integer PATTERNS    = 2 * FOLD2_LIFTS;
-    localparam integer ODD_LANES   = (FOLD2_LANES > 0) ? FOLD2_LANES : 1;
+    localparam integer PATTERNS = 2 * FOLD2_LIFTS;
+    localparam integer ODD_LANES = (FOLD2_LANES > 0) ? FOLD2_LANES : 1;
 
     // STEP CONTROL
     // A record is built from its last block down, one posterior word a
     // cycle: the record moves up by N columns and the next N columns are
     // placed below. With S = 2 a step places half a block column.
-    reg  [STEP_W-1:0] pack_step;
-    wire [4:0]        word_count = {1'b0, cfg_block_cols} << cfg_fold2;
-    wire [4:0]        word_final = word_count - 5'd1;
-    wire              step_valid = pack_start || pack_busy;
-    wire              step_zero = pack_start && pack_zero;
-    wire [STEP_W-1:0] step_index = pack_busy ? pack_step : word_final[STEP_W-1:0];
-    wire              step_final = step_zero || (step_index == {STEP_W{1'b0}});
-    wire [STEP_W-1:0] even_index = cfg_fold2 ? {step_index[STEP_W-1:1], 1'b0} : step_index;
-    wire [STEP_W-1:0] odd_index = {step_index[STEP_W-1:1], 1'b1};
-    wire              step_half = step_index[0];
-    wire              unused_word_final = |word_final[4:STEP_W];
+    reg [STEP_W-1:0] out_pack_step;
+    wire [4:0] out_pack_word_count = {1'b0, cfg_block_cols} << cfg_fold2;
+    wire [4:0] out_pack_word_final = out_pack_word_count - 5'd1;
+    wire out_pack_step_valid = out_pack_start || out_pack_busy;
+    wire out_pack_step_zero = out_pack_start && out_pack_zero;
+    wire [STEP_W-1:0] out_pack_step_index = out_pack_busy ? out_pack_step : out_pack_word_final[STEP_W-1:0];
+    wire out_pack_step_final = out_pack_step_zero || (out_pack_step_index == {STEP_W{1'b0}});
+    wire [STEP_W-1:0] out_pack_even_index = cfg_fold2 ? {out_pack_step_index[STEP_W-1:1], 1'b0} : out_pack_step_index;
+    wire [STEP_W-1:0] out_pack_odd_index = {out_pack_step_index[STEP_W-1:1], 1'b1};
+    wire out_pack_step_half = out_pack_step_index[0];
+    wire unused_word_final = |out_pack_word_final[4:STEP_W];
 
-    assign pack_last = step_valid && step_final;
+    assign out_pack_last = out_pack_step_valid && out_pack_step_final;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            pack_busy <= 1'b0;
-            pack_step <= {STEP_W{1'b0}};
+            out_pack_busy <= 1'b0;
+            out_pack_step <= {STEP_W{1'b0}};
         end else begin
-            pack_busy <= step_valid && !step_final;
-            if (step_valid) begin
-                pack_step <= step_index - 1'b1;
+            out_pack_busy <= out_pack_step_valid && !out_pack_step_final;
+            if (out_pack_step_valid) begin
+                out_pack_step <= out_pack_step_index - 1'b1;
             end
         end
     end
 
     // RAW LANES
-    wire [WORDS*LANES*RAW_W-1:0] word_raw;
+    wire [WORDS*LANES*RAW_W-1:0] out_pack_word_raw;
 
     genvar word;
     genvar lane;
@@ -153,11 +153,13 @@ module ajk_out_pack #(
                 localparam integer AT = word * LANES + lane;
 
                 if (SOFT_OUTPUT_ENABLE != 0) begin : g_soft
-                    assign word_raw[AT*RAW_W+:RAW_W] = {out_snap_last[AT],
-                                                        seq_osc_count[AT*OSC_W+:OSC_W],
-                                                        vnu_post[AT*POST_W+:POST_W]};
+                    assign out_pack_word_raw[AT*RAW_W+:RAW_W] = {
+                        out_snap_last[AT],
+                        seq_osc_count[AT*OSC_W+:OSC_W],
+                        vnu_post[AT*POST_W+:POST_W]
+                    };
                 end else begin : g_hard
-                    assign word_raw[AT*RAW_W+:RAW_W] = out_snap_last[AT];
+                    assign out_pack_word_raw[AT*RAW_W+:RAW_W] = out_snap_last[AT];
                 end
             end
         end
@@ -175,8 +177,8 @@ module ajk_out_pack #(
         input integer lane_index;
         begin
             even_reach = (lane_index < word_lanes(LANES, word_index)) ||
-                         ((word_index % 2 == 0) && (word_index / 2 < FOLD2_PAIRS) &&
-                          (lane_index < FOLD2_LANES));
+                ((word_index % 2 == 0) && (word_index / 2 < FOLD2_PAIRS) &&
+                 (lane_index < FOLD2_LANES));
         end
     endfunction
 
@@ -189,25 +191,35 @@ module ajk_out_pack #(
         end
     endfunction
 
-    reg [LANES*RAW_W-1:0]     even_raw;
-    reg [ODD_LANES*RAW_W-1:0] odd_raw;
-    integer                   select_lane;
-    integer                   select_word;
+    reg     [    LANES*RAW_W-1:0] out_pack_even_raw;
+    reg     [ODD_LANES*RAW_W-1:0] out_pack_odd_raw;
+    integer                       out_pack_select_lane;
+    integer                       out_pack_select_word;
 
     always @(*) begin
-        even_raw = {(LANES * RAW_W) {1'b0}};
-        odd_raw  = {(ODD_LANES * RAW_W) {1'b0}};
-        for (select_word = 0; select_word < WORDS; select_word = select_word + 1) begin
-            for (select_lane = 0; select_lane < LANES; select_lane = select_lane + 1) begin
-                if (even_reach(select_word, select_lane) &&
-                    (even_index == select_word[STEP_W-1:0])) begin
-                    even_raw[select_lane*RAW_W+:RAW_W] =
-                        word_raw[(select_word*LANES+select_lane)*RAW_W+:RAW_W];
+        out_pack_even_raw = {(LANES * RAW_W) {1'b0}};
+        out_pack_odd_raw  = {(ODD_LANES * RAW_W) {1'b0}};
+        for (
+            out_pack_select_word = 0;
+            out_pack_select_word < WORDS;
+            out_pack_select_word = out_pack_select_word + 1
+        ) begin
+            for (
+                out_pack_select_lane = 0;
+                out_pack_select_lane < LANES;
+                out_pack_select_lane = out_pack_select_lane + 1
+            ) begin
+                if (even_reach(
+                        out_pack_select_word, out_pack_select_lane
+                    ) && (out_pack_even_index == out_pack_select_word[STEP_W-1:0])) begin
+                    out_pack_even_raw[out_pack_select_lane*RAW_W+:RAW_W] =
+                        out_pack_word_raw[(out_pack_select_word*LANES+out_pack_select_lane)*RAW_W+:RAW_W];
                 end
-                if (odd_reach(select_word, select_lane) &&
-                    (odd_index == select_word[STEP_W-1:0])) begin
-                    odd_raw[select_lane*RAW_W+:RAW_W] =
-                        word_raw[(select_word*LANES+select_lane)*RAW_W+:RAW_W];
+                if (odd_reach(
+                        out_pack_select_word, out_pack_select_lane
+                    ) && (out_pack_odd_index == out_pack_select_word[STEP_W-1:0])) begin
+                    out_pack_odd_raw[out_pack_select_lane*RAW_W+:RAW_W] =
+                        out_pack_word_raw[(out_pack_select_word*LANES+out_pack_select_lane)*RAW_W+:RAW_W];
                 end
             end
         end
@@ -230,101 +242,103 @@ module ajk_out_pack #(
         end
     endfunction
 
-    wire [LANES*FIELD_W-1:0] even_field;
-    wire [ODD_LANES*FIELD_W-1:0] odd_field;
-    wire [LANES*FIELD_W-1:0] fold1_place;
-    wire [LANES*FIELD_W-1:0] fold2_place[0:PATTERNS];
+    wire [LANES*FIELD_W-1:0] out_pack_even_field;
+    wire [ODD_LANES*FIELD_W-1:0] out_pack_odd_field;
+    wire [LANES*FIELD_W-1:0] out_pack_fold1_place;
+    wire [LANES*FIELD_W-1:0] out_pack_fold2_place[0:PATTERNS];
 
     genvar pattern;
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_field
             if (SOFT_OUTPUT_ENABLE != 0) begin : g_soft
-                wire [RAW_W-1:0] even = even_raw[lane*RAW_W+:RAW_W];
+                wire [RAW_W-1:0] even = out_pack_even_raw[lane*RAW_W+:RAW_W];
 
-                assign even_field[lane*FIELD_W+:FIELD_W] = {even[RAW_W-1], even[POST_W+:OSC_W],
-                                                            saturate(even[POST_W-1:0])};
+                assign out_pack_even_field[lane*FIELD_W+:FIELD_W] = {
+                    even[RAW_W-1], even[POST_W+:OSC_W], saturate(even[POST_W-1:0])
+                };
             end else begin : g_hard
-                assign even_field[lane] = even_raw[lane];
+                assign out_pack_even_field[lane] = out_pack_even_raw[lane];
             end
 
-            assign fold1_place[lane*FIELD_W+:FIELD_W] = (lane < cfg_lane_count) ?
-                even_field[lane*FIELD_W+:FIELD_W] : {FIELD_W{1'b0}};
+            assign out_pack_fold1_place[lane*FIELD_W+:FIELD_W] = (lane < cfg_lane_count) ?
+                out_pack_even_field[lane*FIELD_W+:FIELD_W] : {FIELD_W{1'b0}};
         end
 
         for (lane = 0; lane < ODD_LANES; lane = lane + 1) begin : g_odd_field
             if (SOFT_OUTPUT_ENABLE != 0) begin : g_soft
-                wire [RAW_W-1:0] odd = odd_raw[lane*RAW_W+:RAW_W];
+                wire [RAW_W-1:0] odd = out_pack_odd_raw[lane*RAW_W+:RAW_W];
 
-                assign odd_field[lane*FIELD_W+:FIELD_W] = {odd[RAW_W-1], odd[POST_W+:OSC_W],
-                                                           saturate(odd[POST_W-1:0])};
+                assign out_pack_odd_field[lane*FIELD_W+:FIELD_W] = {
+                    odd[RAW_W-1], odd[POST_W+:OSC_W], saturate(odd[POST_W-1:0])
+                };
             end else begin : g_hard
-                assign odd_field[lane] = odd_raw[lane];
+                assign out_pack_odd_field[lane] = out_pack_odd_raw[lane];
             end
         end
 
         if (FOLD2_LANES == 0) begin : g_no_fold2
-            wire unused_odd = ^{odd_field, step_half, cfg_lift_l, cfg_lift_m};
+            wire unused_odd = ^{out_pack_odd_field, out_pack_step_half, cfg_lift_l, cfg_lift_m};
         end
 
         // TWO-WORD FOLD
         // Half h of a block column holds rows h*G to h*G + G - 1 of the
         // lift. Row i sits in word i mod 2, group i div 2.
-        assign fold2_place[0] = {(LANES * FIELD_W) {1'b0}};
+        assign out_pack_fold2_place[0] = {(LANES * FIELD_W) {1'b0}};
 
         for (pattern = 0; pattern < PATTERNS; pattern = pattern + 1) begin : g_fold2
             localparam integer LIFT_L = fold2_lift(LANES, pattern / 2, 1);
             localparam integer LIFT_M = fold2_lift(LANES, pattern / 2, 2);
-            localparam integer HALF   = pattern % 2;
+            localparam integer HALF = pattern % 2;
             localparam integer GROUPS = LIFT_L / 2;
-            localparam integer USED   = GROUPS * LIFT_M;
+            localparam integer USED = GROUPS * LIFT_M;
 
             wire                     match = cfg_fold2 && (cfg_lift_l == LIFT_L[3:0]) &&
-                                             (cfg_lift_m == LIFT_M[3:0]) && (step_half == HALF[0]);
+                                             (cfg_lift_m == LIFT_M[3:0]) && (out_pack_step_half == HALF[0]);
             wire [LANES*FIELD_W-1:0] placed;
 
             for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
                 if (lane < USED) begin : g_used
-                    localparam integer ROW    = HALF * GROUPS + lane / LIFT_M;
+                    localparam integer ROW = HALF * GROUPS + lane / LIFT_M;
                     localparam integer SOURCE = (ROW / 2) * LIFT_M + lane % LIFT_M;
 
                     if (ROW % 2 == 0) begin : g_even
-                        assign placed[lane*FIELD_W+:FIELD_W] = even_field[SOURCE*FIELD_W+:FIELD_W];
+                        assign placed[lane*FIELD_W+:FIELD_W] = out_pack_even_field[SOURCE*FIELD_W+:FIELD_W];
                     end else begin : g_odd
-                        assign placed[lane*FIELD_W+:FIELD_W] = odd_field[SOURCE*FIELD_W+:FIELD_W];
+                        assign placed[lane*FIELD_W+:FIELD_W] = out_pack_odd_field[SOURCE*FIELD_W+:FIELD_W];
                     end
                 end else begin : g_unused
                     assign placed[lane*FIELD_W+:FIELD_W] = {FIELD_W{1'b0}};
                 end
             end
 
-            assign fold2_place[pattern+1] = fold2_place[pattern] |
+            assign out_pack_fold2_place[pattern+1] = out_pack_fold2_place[pattern] |
                                             (match ? placed : {(LANES * FIELD_W) {1'b0}});
         end
     endgenerate
 
-    wire [LANES*FIELD_W-1:0] step_place = step_zero ? {(LANES * FIELD_W) {1'b0}} :
-                                          cfg_fold2 ? fold2_place[PATTERNS] : fold1_place;
+    wire [LANES*FIELD_W-1:0] out_pack_step_place = out_pack_step_zero ? {(LANES * FIELD_W) {1'b0}} :
+                                          cfg_fold2 ? out_pack_fold2_place[PATTERNS] : out_pack_fold1_place;
 
     // RECORD SHIFT
-    wire [COLUMNS*FIELD_W-1:0] record_shift[0:SHIFT_LEVELS];
-    wire [COLUMNS*FIELD_W-1:0] record_next;
+    wire [COLUMNS*FIELD_W-1:0] out_pack_record_shift[0:SHIFT_LEVELS];
+    wire [COLUMNS*FIELD_W-1:0] out_pack_record_next;
 
     genvar level;
     generate
-        assign record_shift[0] = pack_busy ? pack_record : {(COLUMNS * FIELD_W) {1'b0}};
+        assign out_pack_record_shift[0] = out_pack_busy ? out_pack_record : {(COLUMNS * FIELD_W) {1'b0}};
 
         for (level = 0; level < SHIFT_LEVELS; level = level + 1) begin : g_shift
-            assign record_shift[level+1] = cfg_lane_count[level] ?
-                (record_shift[level] << ((1 << level) * FIELD_W)) : record_shift[level];
+            assign out_pack_record_shift[level+1] = cfg_lane_count[level] ?
+                (out_pack_record_shift[level] << ((1 << level) * FIELD_W)) : out_pack_record_shift[level];
         end
     endgenerate
 
-    assign record_next = record_shift[SHIFT_LEVELS] |
-                         {{((COLUMNS - LANES) * FIELD_W) {1'b0}}, step_place};
+    assign out_pack_record_next = out_pack_record_shift[SHIFT_LEVELS] |
+                         {{((COLUMNS - LANES) * FIELD_W) {1'b0}}, out_pack_step_place};
 
     always @(posedge clk) begin
-        if (step_valid) begin
-            pack_record <= record_next;
+        if (out_pack_step_valid) begin
+            out_pack_record <= out_pack_record_next;
         end
     end
 
