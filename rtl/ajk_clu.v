@@ -81,8 +81,8 @@ module ajk_clu #(
     // q·m never passes N - m, the rotation of the last group, so the wrapped
     // rotation needs no compare behind its add and N - m - q·m is already
     // (N - carry) mod N.
-    wire [      GROT_W-1:0] lift_m = {{(GROT_W - AJK_LIFT_W) {1'b0}}, cfg_lift_m};
-    wire [      GROT_W-1:0] last_group = cfg_lane_count - lift_m;
+    wire [      GROT_W-1:0] clu_lift_m = {{(GROT_W - AJK_LIFT_W) {1'b0}}, cfg_lift_m};
+    wire [      GROT_W-1:0] clu_last_group = cfg_lane_count - clu_lift_m;
 
     generate
         for (type_index = 0; type_index < TYPES; type_index = type_index + 1) begin : g_type
@@ -90,7 +90,7 @@ module ajk_clu #(
             wire [ROW_W-1:0] row2 = cfg_type_row2[type_index*ROW_W+:ROW_W];
             wire [GROT_W-1:0] group_rot = cfg_type_xchg_group_rot[type_index*GROT_W+:GROT_W];
             wire [ROT_W-1:0] lane_rot = cfg_type_xchg_lane_rot[type_index*ROT_W+:ROT_W];
-            wire [GROT_W-1:0] group_carry = (group_rot == last_group) ? {GROT_W{1'b0}} : group_rot + lift_m;
+            wire [GROT_W-1:0] group_carry = (group_rot == clu_last_group) ? {GROT_W{1'b0}} : group_rot + clu_lift_m;
 
             always @(posedge clk or negedge rst_n) begin
                 if (!rst_n) begin
@@ -104,7 +104,7 @@ module ajk_clu #(
                     clu_type_group_carry[type_index*GROT_W+:GROT_W] <= group_carry;
                     clu_type_inv_group_rot[type_index*GROT_W+:GROT_W]     <=
                         (group_rot == {GROT_W{1'b0}}) ? {GROT_W{1'b0}} : cfg_lane_count - group_rot;
-                    clu_type_inv_group_carry[type_index*GROT_W+:GROT_W] <= last_group - group_rot;
+                    clu_type_inv_group_carry[type_index*GROT_W+:GROT_W] <= clu_last_group - group_rot;
                     clu_type_inv_lane_rot[type_index*ROT_W+:ROT_W]        <=
                         (lane_rot == {ROT_W{1'b0}}) ? {ROT_W{1'b0}} : cfg_lift_m - lane_rot;
                 end
@@ -113,18 +113,18 @@ module ajk_clu #(
     endgenerate
 
     // BEAT DECODE
-    wire [1:0] kind_in = msg_beat_tag[AJK_TAG_KIND_LSB+:2];
-    wire collect_in = msg_beat_valid && (kind_in == AJK_KIND_COLLECT);
-    wire emit_in = msg_beat_valid && (kind_in == AJK_KIND_EMIT);
-    wire side_in = msg_beat_tag[AJK_TAG_SIDE];
-    wire [SLOT_W-1:0] slot_in = msg_beat_tag[AJK_TAG_SLOT_LSB+:SLOT_W];
-    wire word_in = msg_beat_tag[AJK_TAG_WORD];
-    wire [CPASS_W-1:0] cpass_in = msg_beat_tag[AJK_TAG_CPASS_LSB+:CPASS_W];
-    wire first_in = msg_beat_tag[AJK_TAG_FIRST];
-    wire last_in = msg_beat_tag[AJK_TAG_LAST];
-    wire pass_last_in = msg_beat_tag[AJK_TAG_PASS_LAST];
-    wire [ENTRY_W-1:0] entry_tag_in = msg_beat_tag[AJK_TAG_ENTRY_LSB+:ENTRY_W];
-    wire [WB_W-1:0] wb_in = {
+    wire [1:0] clu_kind_in = msg_beat_tag[AJK_TAG_KIND_LSB+:2];
+    wire clu_collect_in = msg_beat_valid && (clu_kind_in == AJK_KIND_COLLECT);
+    wire clu_emit_in = msg_beat_valid && (clu_kind_in == AJK_KIND_EMIT);
+    wire clu_side_in = msg_beat_tag[AJK_TAG_SIDE];
+    wire [SLOT_W-1:0] clu_slot_in = msg_beat_tag[AJK_TAG_SLOT_LSB+:SLOT_W];
+    wire clu_word_in = msg_beat_tag[AJK_TAG_WORD];
+    wire [CPASS_W-1:0] clu_cpass_in = msg_beat_tag[AJK_TAG_CPASS_LSB+:CPASS_W];
+    wire clu_first_in = msg_beat_tag[AJK_TAG_FIRST];
+    wire clu_last_in = msg_beat_tag[AJK_TAG_LAST];
+    wire clu_pass_last_in = msg_beat_tag[AJK_TAG_PASS_LAST];
+    wire [ENTRY_W-1:0] clu_entry_tag_in = msg_beat_tag[AJK_TAG_ENTRY_LSB+:ENTRY_W];
+    wire [WB_W-1:0] clu_wb_in = {
         msg_beat_tag[AJK_TAG_PWORD_LSB+:AJK_PWORD_W],
         msg_beat_tag[AJK_TAG_GROT_LSB+:AJK_GROT_W],
         msg_beat_tag[AJK_TAG_LROT_LSB+:AJK_ROT_W]
@@ -133,26 +133,26 @@ module ajk_clu #(
     // PASS TABLE
     // Engine 0 writes back to the tag's entry. The other engines take their
     // pass's entry base plus 8·w + k.
-    wire [ENGINES-1:0] engine_en_in;
-    wire [ENGINES*TYPE_W-1:0] engine_type_in;
-    wire [ENGINES*ENTRY_W-1:0] engine_entry_in;
+    wire [ENGINES-1:0] clu_engine_en_in;
+    wire [ENGINES*TYPE_W-1:0] clu_engine_type_in;
+    wire [ENGINES*ENTRY_W-1:0] clu_engine_entry_in;
 
     generate
         for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_pass_table
-            wire [ENTRY_W-1:0] entry_base = cfg_cpass_entry[(cpass_in*ENGINES+engine)*ENTRY_W+:ENTRY_W];
+            wire [ENTRY_W-1:0] entry_base = cfg_cpass_entry[(clu_cpass_in*ENGINES+engine)*ENTRY_W+:ENTRY_W];
 
-            assign engine_en_in[engine] = cfg_cpass_engine_en[cpass_in*ENGINES+engine];
-            assign engine_type_in[engine*TYPE_W+:TYPE_W] = cfg_cpass_type[(cpass_in*ENGINES+engine)*TYPE_W+:TYPE_W];
+            assign clu_engine_en_in[engine] = cfg_cpass_engine_en[clu_cpass_in*ENGINES+engine];
+            assign clu_engine_type_in[engine*TYPE_W+:TYPE_W] = cfg_cpass_type[(clu_cpass_in*ENGINES+engine)*TYPE_W+:TYPE_W];
 
             if (engine == 0) begin : g_tag_entry
                 // Only the tag's entry is used for engine 0, so its base is left unread.
                 /* verilator lint_off UNUSEDSIGNAL */
                 wire [ENTRY_W-1:0] unused_base = entry_base;
                 /* verilator lint_on UNUSEDSIGNAL */
-                assign engine_entry_in[0+:ENTRY_W] = entry_tag_in;
+                assign clu_engine_entry_in[0+:ENTRY_W] = clu_entry_tag_in;
             end else begin : g_table_entry
-                assign engine_entry_in[engine*ENTRY_W+:ENTRY_W] =
-                    entry_base + {{(ENTRY_W - 4) {1'b0}}, word_in, slot_in};
+                assign clu_engine_entry_in[engine*ENTRY_W+:ENTRY_W] =
+                    entry_base + {{(ENTRY_W - 4) {1'b0}}, clu_word_in, clu_slot_in};
             end
         end
     endgenerate
@@ -182,13 +182,13 @@ module ajk_clu #(
             clu_wb_s2        <= {WB_W{1'b0}};
             clu_entry_s2     <= {(ENGINES * ENTRY_W) {1'b0}};
         end else begin
-            clu_beat_s1 <= collect_in || emit_in;
-            clu_emit_s1 <= emit_in;
+            clu_beat_s1 <= clu_collect_in || clu_emit_in;
+            clu_emit_s1 <= clu_emit_in;
             clu_emit_s2 <= clu_emit_s1;
-            if (emit_in) begin
-                clu_pass_last_s1 <= pass_last_in;
-                clu_wb_s1        <= wb_in;
-                clu_entry_s1     <= engine_entry_in;
+            if (clu_emit_in) begin
+                clu_pass_last_s1 <= clu_pass_last_in;
+                clu_wb_s1        <= clu_wb_in;
+                clu_entry_s1     <= clu_engine_entry_in;
             end
             if (clu_emit_s1) begin
                 clu_pass_last_s2 <= clu_pass_last_s1;
@@ -199,7 +199,7 @@ module ajk_clu #(
     end
 
     always @(posedge clk) begin
-        if (collect_in || emit_in) begin
+        if (clu_collect_in || clu_emit_in) begin
             clu_syndrome_s1 <= msg_beat_syndrome;
         end
         if (clu_emit_s1) begin
@@ -210,11 +210,11 @@ module ajk_clu #(
     // ENGINES
     // The engines' emit flags are read only by the bound checker.
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [ENGINES-1:0] engine_em_valid;
+    wire [ENGINES-1:0] clu_engine_em_valid;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [ENGINES-1:0] engine_idle;
-    wire [ENGINES-1:0] engine_collect_in = {ENGINES{collect_in}} & engine_en_in;
-    wire [ENGINES-1:0] engine_emit_in = {ENGINES{emit_in}} & engine_en_in;
+    wire [ENGINES-1:0] clu_engine_idle;
+    wire [ENGINES-1:0] clu_engine_collect_in = {ENGINES{clu_collect_in}} & clu_engine_en_in;
+    wire [ENGINES-1:0] clu_engine_emit_in = {ENGINES{clu_emit_in}} & clu_engine_en_in;
 
     generate
         for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_engine
@@ -241,24 +241,24 @@ module ajk_clu #(
                 .clu_type_inv_group_rot  (clu_type_inv_group_rot),
                 .clu_type_inv_group_carry(clu_type_inv_group_carry),
                 .clu_type_inv_lane_rot   (clu_type_inv_lane_rot),
-                .engine_collect_in       (engine_collect_in[engine]),
-                .engine_emit_in          (engine_emit_in[engine]),
-                .engine_type_in          (engine_type_in[engine*TYPE_W+:TYPE_W]),
-                .engine_side_in          (side_in),
-                .engine_slot_in          (slot_in),
-                .engine_word_in          (word_in),
-                .engine_first_in         (first_in),
-                .engine_last_in          (last_in),
-                .engine_post_in          (msg_beat_post),
-                .engine_old_in           (msg_beat_old[engine*2*MSG_W+:2*MSG_W]),
+                .clu_engine_collect_in   (clu_engine_collect_in[engine]),
+                .clu_engine_emit_in      (clu_engine_emit_in[engine]),
+                .clu_engine_type_in      (clu_engine_type_in[engine*TYPE_W+:TYPE_W]),
+                .clu_engine_side_in      (clu_side_in),
+                .clu_engine_slot_in      (clu_slot_in),
+                .clu_engine_word_in      (clu_word_in),
+                .clu_engine_first_in     (clu_first_in),
+                .clu_engine_last_in      (clu_last_in),
+                .clu_engine_post_in      (msg_beat_post),
+                .clu_engine_old_in       (msg_beat_old[engine*2*MSG_W+:2*MSG_W]),
                 .clu_syndrome_s1         (clu_syndrome_s1),
                 .clu_syndrome_s2         (clu_syndrome_s2),
-                .engine_em_valid         (engine_em_valid[engine]),
-                .engine_em_plane_en      (clu_em_plane_en[engine*2+:2]),
-                .engine_em_new           (clu_em_new[engine*2*MSG_W+:2*MSG_W]),
-                .engine_em_old           (clu_em_old[engine*2*MSG_W+:2*MSG_W]),
-                .engine_em_weight        (clu_em_weight[engine*2*WEIGHT_W+:2*WEIGHT_W]),
-                .engine_idle             (engine_idle[engine])
+                .clu_engine_em_valid     (clu_engine_em_valid[engine]),
+                .clu_engine_em_plane_en  (clu_em_plane_en[engine*2+:2]),
+                .clu_engine_em_new       (clu_em_new[engine*2*MSG_W+:2*MSG_W]),
+                .clu_engine_em_old       (clu_em_old[engine*2*MSG_W+:2*MSG_W]),
+                .clu_engine_em_weight    (clu_em_weight[engine*2*WEIGHT_W+:2*WEIGHT_W]),
+                .clu_engine_idle         (clu_engine_idle[engine])
             );
         end
     endgenerate
@@ -283,6 +283,6 @@ module ajk_clu #(
     end
 
     // DRAIN
-    assign clu_idle = !(clu_beat_s1 || clu_emit_s2 || clu_em_valid) && (&engine_idle);
+    assign clu_idle = !(clu_beat_s1 || clu_emit_s2 || clu_em_valid) && (&clu_engine_idle);
 
 endmodule

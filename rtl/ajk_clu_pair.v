@@ -7,26 +7,26 @@ module ajk_clu_pair #(
     input wire rst_n,
 
     // CAPTURE, FOLD STAGE OF THE COLLECT PASS
-    input wire                pair_cap_a_s1,   // beat on slot 1a
-    input wire                pair_cap_b_s1,   // beat on slot 1b
-    input wire                pair_launch_s1,  // last beat of an R1 word
-    input wire                pair_word_s1,
-    input wire [LANES*10-1:0] pair_v_s1,       // extrinsic inputs of the c1 role
+    input wire                clu_pair_cap_a_s1,   // beat on slot 1a
+    input wire                clu_pair_cap_b_s1,   // beat on slot 1b
+    input wire                clu_pair_launch_s1,  // last beat of an R1 word
+    input wire                clu_pair_word_s1,
+    input wire [LANES*10-1:0] clu_pair_v_s1,       // extrinsic inputs of the c1 role
 
     // EXCHANGE
-    input wire                  pair_valid_x0,  // R1 word enters the exchange
-    input wire                  pair_word_x0,
-    input wire [  LANES*10-1:0] pair_l2_x1,     // L2 of the partner checks, c1 layout
-    input wire [2*LANES*10-1:0] pair_fold1,     // L1 per word
+    input wire                  clu_pair_valid_x0,  // R1 word enters the exchange
+    input wire                  clu_pair_word_x0,
+    input wire [  LANES*10-1:0] clu_pair_l2_x1,     // L2 of the partner checks, c1 layout
+    input wire [2*LANES*10-1:0] clu_pair_fold1,     // L1 per word
 
     // EMIT
-    input wire pair_advance,  // the emit pass leaves R1 word 0
+    input wire clu_pair_advance,  // the emit pass leaves R1 word 0
 
-    output wire [2*LANES*10-1:0] pair_parity,   // P per word
-    output wire [  LANES*10-1:0] pair_virtual,  // V of the word being emitted
-    output wire [  LANES*10-1:0] pair_msg_a,    // message on slot 1a, same word
-    output wire [  LANES*10-1:0] pair_msg_b,    // message on slot 1b, same word
-    output wire                  pair_busy
+    output wire [2*LANES*10-1:0] clu_pair_parity,   // P per word
+    output wire [  LANES*10-1:0] clu_pair_virtual,  // V of the word being emitted
+    output wire [  LANES*10-1:0] clu_pair_msg_a,    // message on slot 1a, same word
+    output wire [  LANES*10-1:0] clu_pair_msg_b,    // message on slot 1b, same word
+    output wire                  clu_pair_busy
 );
 
     `include "ajk_defs.vh"
@@ -51,69 +51,69 @@ module ajk_clu_pair #(
     // PAIR INPUTS
     // The parity stage takes its max* operands already negated from these
     // registers, so that it holds one max* and nothing else.
-    reg [MSG_W-1:0] pair_va_q[0:1];
-    reg [MSG_W-1:0] pair_vb_q[0:1];
-    reg [E11_VEC-1:0] pair_neg_e11_q;
-    reg [E11_VEC-1:0] pair_neg_va_q;
-    reg [E11_VEC-1:0] pair_neg_vb_q;
-    wire [E11_VEC-1:0] neg_e11_next;
-    wire [E11_VEC-1:0] neg_va_next;
-    wire [E11_VEC-1:0] neg_vb_next;
+    reg [MSG_W-1:0] clu_pair_va_q[0:1];
+    reg [MSG_W-1:0] clu_pair_vb_q[0:1];
+    reg [E11_VEC-1:0] clu_pair_neg_e11_q;
+    reg [E11_VEC-1:0] clu_pair_neg_va_q;
+    reg [E11_VEC-1:0] clu_pair_neg_vb_q;
+    wire [E11_VEC-1:0] clu_pair_neg_e11_next;
+    wire [E11_VEC-1:0] clu_pair_neg_va_next;
+    wire [E11_VEC-1:0] clu_pair_neg_vb_next;
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_e11
-            wire signed [LLR_W-1:0] v = pair_v_s1[lane*LLR_W+:LLR_W];
-            wire signed [LLR_W-1:0] va = pair_cap_a_s1 ? v : pair_va_q[pair_word_s1][lane*LLR_W+:LLR_W];
-            wire signed [LLR_W-1:0] vb = pair_cap_b_s1 ? v : pair_vb_q[pair_word_s1][lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] v = clu_pair_v_s1[lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] va = clu_pair_cap_a_s1 ? v : clu_pair_va_q[clu_pair_word_s1][lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] vb = clu_pair_cap_b_s1 ? v : clu_pair_vb_q[clu_pair_word_s1][lane*LLR_W+:LLR_W];
             wire signed [E11_W-1:0] va_ext = {va[LLR_W-1], va};
             wire signed [E11_W-1:0] vb_ext = {vb[LLR_W-1], vb};
 
-            assign neg_e11_next[lane*E11_W+:E11_W] = -va_ext - vb_ext;
-            assign neg_va_next[lane*E11_W+:E11_W]  = -va_ext;
-            assign neg_vb_next[lane*E11_W+:E11_W]  = -vb_ext;
+            assign clu_pair_neg_e11_next[lane*E11_W+:E11_W] = -va_ext - vb_ext;
+            assign clu_pair_neg_va_next[lane*E11_W+:E11_W]  = -va_ext;
+            assign clu_pair_neg_vb_next[lane*E11_W+:E11_W]  = -vb_ext;
         end
     endgenerate
 
     always @(posedge clk) begin
-        if (pair_cap_a_s1) begin
-            pair_va_q[pair_word_s1] <= pair_v_s1;
+        if (clu_pair_cap_a_s1) begin
+            clu_pair_va_q[clu_pair_word_s1] <= clu_pair_v_s1;
         end
-        if (pair_cap_b_s1) begin
-            pair_vb_q[pair_word_s1] <= pair_v_s1;
+        if (clu_pair_cap_b_s1) begin
+            clu_pair_vb_q[clu_pair_word_s1] <= clu_pair_v_s1;
         end
-        if (pair_cap_a_s1 || pair_cap_b_s1) begin
-            pair_neg_e11_q <= neg_e11_next;
-            pair_neg_va_q  <= neg_va_next;
-            pair_neg_vb_q  <= neg_vb_next;
+        if (clu_pair_cap_a_s1 || clu_pair_cap_b_s1) begin
+            clu_pair_neg_e11_q <= clu_pair_neg_e11_next;
+            clu_pair_neg_va_q  <= clu_pair_neg_va_next;
+            clu_pair_neg_vb_q  <= clu_pair_neg_vb_next;
         end
     end
 
     // PARITY, TWO STAGES
-    reg               pair_valid_p1;
-    reg               pair_word_p1;
-    reg               pair_valid_p2;
-    reg               pair_word_p2;
-    reg  [PM_VEC-1:0] pair_even_p2;  // max*(0, -E11)
-    reg  [PM_VEC-1:0] pair_odd_p2;  // max*(-vb, -va)
-    reg  [ MSG_W-1:0] pair_parity_q                  [0:1];
-    wire [PM_VEC-1:0] even_next;
-    wire [PM_VEC-1:0] odd_next;
-    wire [ MSG_W-1:0] parity_next;
+    reg               clu_pair_valid_p1;
+    reg               clu_pair_word_p1;
+    reg               clu_pair_valid_p2;
+    reg               clu_pair_word_p2;
+    reg  [PM_VEC-1:0] clu_pair_even_p2;  // max*(0, -E11)
+    reg  [PM_VEC-1:0] clu_pair_odd_p2;  // max*(-vb, -va)
+    reg  [ MSG_W-1:0] clu_pair_parity_q                  [0:1];
+    wire [PM_VEC-1:0] clu_pair_even_next;
+    wire [PM_VEC-1:0] clu_pair_odd_next;
+    wire [ MSG_W-1:0] clu_pair_parity_next;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            pair_valid_p1 <= 1'b0;
-            pair_word_p1  <= 1'b0;
-            pair_valid_p2 <= 1'b0;
-            pair_word_p2  <= 1'b0;
+            clu_pair_valid_p1 <= 1'b0;
+            clu_pair_word_p1  <= 1'b0;
+            clu_pair_valid_p2 <= 1'b0;
+            clu_pair_word_p2  <= 1'b0;
         end else begin
-            pair_valid_p1 <= pair_launch_s1;
-            pair_valid_p2 <= pair_valid_p1;
-            if (pair_launch_s1) begin
-                pair_word_p1 <= pair_word_s1;
+            clu_pair_valid_p1 <= clu_pair_launch_s1;
+            clu_pair_valid_p2 <= clu_pair_valid_p1;
+            if (clu_pair_launch_s1) begin
+                clu_pair_word_p1 <= clu_pair_word_s1;
             end
-            if (pair_valid_p1) begin
-                pair_word_p2 <= pair_word_p1;
+            if (clu_pair_valid_p1) begin
+                clu_pair_word_p2 <= clu_pair_word_p1;
             end
         end
     end
@@ -128,25 +128,25 @@ module ajk_clu_pair #(
                 .WIDTH(E11_W)
             ) u_even (
                 .max_x  ({E11_W{1'b0}}),
-                .max_y  (pair_neg_e11_q[lane*E11_W+:E11_W]),
+                .max_y  (clu_pair_neg_e11_q[lane*E11_W+:E11_W]),
                 .max_out(even)
             );
 
             ajk_maxstar #(
                 .WIDTH(E11_W)
             ) u_odd (
-                .max_x  (pair_neg_vb_q[lane*E11_W+:E11_W]),
-                .max_y  (pair_neg_va_q[lane*E11_W+:E11_W]),
+                .max_x  (clu_pair_neg_vb_q[lane*E11_W+:E11_W]),
+                .max_y  (clu_pair_neg_va_q[lane*E11_W+:E11_W]),
                 .max_out(odd)
             );
 
-            assign even_next[lane*PM_W+:PM_W] = even;
-            assign odd_next[lane*PM_W+:PM_W] = odd;
+            assign clu_pair_even_next[lane*PM_W+:PM_W] = even;
+            assign clu_pair_odd_next[lane*PM_W+:PM_W] = odd;
 
-            assign diff = {pair_even_p2[lane*PM_W+PM_W-1], pair_even_p2[lane*PM_W+:PM_W]} -
-                          {pair_odd_p2[lane*PM_W+PM_W-1], pair_odd_p2[lane*PM_W+:PM_W]};
+            assign diff = {clu_pair_even_p2[lane*PM_W+PM_W-1], clu_pair_even_p2[lane*PM_W+:PM_W]} -
+                          {clu_pair_odd_p2[lane*PM_W+PM_W-1], clu_pair_odd_p2[lane*PM_W+:PM_W]};
 
-            assign parity_next[lane*LLR_W+:LLR_W] = (diff > $signed(
+            assign clu_pair_parity_next[lane*LLR_W+:LLR_W] = (diff > $signed(
                 {{(PM_W - LLR_W + 1) {1'b0}}, LLR_POS}
             )) ? LLR_POS : (diff < $signed(
                 {{(PM_W - LLR_W + 1) {1'b1}}, LLR_NEG}
@@ -155,12 +155,12 @@ module ajk_clu_pair #(
     endgenerate
 
     always @(posedge clk) begin
-        if (pair_valid_p1) begin
-            pair_even_p2 <= even_next;
-            pair_odd_p2  <= odd_next;
+        if (clu_pair_valid_p1) begin
+            clu_pair_even_p2 <= clu_pair_even_next;
+            clu_pair_odd_p2  <= clu_pair_odd_next;
         end
-        if (pair_valid_p2) begin
-            pair_parity_q[pair_word_p2] <= parity_next;
+        if (clu_pair_valid_p2) begin
+            clu_pair_parity_q[clu_pair_word_p2] <= clu_pair_parity_next;
         end
     end
 
@@ -169,66 +169,66 @@ module ajk_clu_pair #(
     // vb for slot 1a and va for slot 1b. max* moves with a common offset of its
     // operands, so this equals the message with the final subtraction of its own
     // input, exactly, and saves that subtraction.
-    reg                pair_valid_x1;
-    reg                pair_word_x1;
-    reg                pair_valid_x2;
-    reg                pair_word_x2;
-    reg                pair_valid_x3;
-    reg                pair_word_x3;
-    reg  [E11_VEC-1:0] pair_vbl1_x1;
-    reg  [E11_VEC-1:0] pair_val1_x1;
-    reg  [  D_VEC-1:0] pair_neg_w_x2;
-    reg  [  D_VEC-1:0] pair_neg_d01_x2;
-    reg  [  D_VEC-1:0] pair_neg_d10_x2;
-    reg  [  D_VEC-1:0] pair_neg_va_x2;
-    reg  [  D_VEC-1:0] pair_neg_vb_x2;
-    reg  [  MSG_W-1:0] pair_l2_x2;
-    reg  [ DM_VEC-1:0] pair_a_even_x3;
-    reg  [ DM_VEC-1:0] pair_a_odd_x3;
-    reg  [ DM_VEC-1:0] pair_b_even_x3;
-    reg  [ DM_VEC-1:0] pair_b_odd_x3;
-    reg  [  MSG_W-1:0] pair_virtual_cur;
-    reg  [  MSG_W-1:0] pair_virtual_next;
-    reg  [  MSG_W-1:0] pair_msg_a_cur;
-    reg  [  MSG_W-1:0] pair_msg_a_next;
-    reg  [  MSG_W-1:0] pair_msg_b_cur;
-    reg  [  MSG_W-1:0] pair_msg_b_next;
+    reg                clu_pair_valid_x1;
+    reg                clu_pair_word_x1;
+    reg                clu_pair_valid_x2;
+    reg                clu_pair_word_x2;
+    reg                clu_pair_valid_x3;
+    reg                clu_pair_word_x3;
+    reg  [E11_VEC-1:0] clu_pair_vbl1_x1;
+    reg  [E11_VEC-1:0] clu_pair_val1_x1;
+    reg  [  D_VEC-1:0] clu_pair_neg_w_x2;
+    reg  [  D_VEC-1:0] clu_pair_neg_d01_x2;
+    reg  [  D_VEC-1:0] clu_pair_neg_d10_x2;
+    reg  [  D_VEC-1:0] clu_pair_neg_va_x2;
+    reg  [  D_VEC-1:0] clu_pair_neg_vb_x2;
+    reg  [  MSG_W-1:0] clu_pair_l2_x2;
+    reg  [ DM_VEC-1:0] clu_pair_a_even_x3;
+    reg  [ DM_VEC-1:0] clu_pair_a_odd_x3;
+    reg  [ DM_VEC-1:0] clu_pair_b_even_x3;
+    reg  [ DM_VEC-1:0] clu_pair_b_odd_x3;
+    reg  [  MSG_W-1:0] clu_pair_virtual_cur;
+    reg  [  MSG_W-1:0] clu_pair_virtual_next;
+    reg  [  MSG_W-1:0] clu_pair_msg_a_cur;
+    reg  [  MSG_W-1:0] clu_pair_msg_a_next;
+    reg  [  MSG_W-1:0] clu_pair_msg_b_cur;
+    reg  [  MSG_W-1:0] clu_pair_msg_b_next;
 
-    wire [E11_VEC-1:0] vbl1_next;
-    wire [E11_VEC-1:0] val1_next;
-    wire [  D_VEC-1:0] neg_w_next;
-    wire [  D_VEC-1:0] neg_d01_next;
-    wire [  D_VEC-1:0] neg_d10_next;
-    wire [  D_VEC-1:0] neg_va_x2_next;
-    wire [  D_VEC-1:0] neg_vb_x2_next;
-    wire [  MSG_W-1:0] virtual_next;
-    wire [ DM_VEC-1:0] a_even_next;
-    wire [ DM_VEC-1:0] a_odd_next;
-    wire [ DM_VEC-1:0] b_even_next;
-    wire [ DM_VEC-1:0] b_odd_next;
-    wire [  MSG_W-1:0] msg_a_next;
-    wire [  MSG_W-1:0] msg_b_next;
+    wire [E11_VEC-1:0] clu_pair_vbl1_next;
+    wire [E11_VEC-1:0] clu_pair_val1_next;
+    wire [  D_VEC-1:0] clu_pair_neg_w_next;
+    wire [  D_VEC-1:0] clu_pair_neg_d01_next;
+    wire [  D_VEC-1:0] clu_pair_neg_d10_next;
+    wire [  D_VEC-1:0] clu_pair_neg_va_x2_next;
+    wire [  D_VEC-1:0] clu_pair_neg_vb_x2_next;
+    wire [  MSG_W-1:0] clu_pair_virtual_new;
+    wire [ DM_VEC-1:0] clu_pair_a_even_next;
+    wire [ DM_VEC-1:0] clu_pair_a_odd_next;
+    wire [ DM_VEC-1:0] clu_pair_b_even_next;
+    wire [ DM_VEC-1:0] clu_pair_b_odd_next;
+    wire [  MSG_W-1:0] clu_pair_msg_a_new;
+    wire [  MSG_W-1:0] clu_pair_msg_b_new;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            pair_valid_x1 <= 1'b0;
-            pair_word_x1  <= 1'b0;
-            pair_valid_x2 <= 1'b0;
-            pair_word_x2  <= 1'b0;
-            pair_valid_x3 <= 1'b0;
-            pair_word_x3  <= 1'b0;
+            clu_pair_valid_x1 <= 1'b0;
+            clu_pair_word_x1  <= 1'b0;
+            clu_pair_valid_x2 <= 1'b0;
+            clu_pair_word_x2  <= 1'b0;
+            clu_pair_valid_x3 <= 1'b0;
+            clu_pair_word_x3  <= 1'b0;
         end else begin
-            pair_valid_x1 <= pair_valid_x0;
-            pair_valid_x2 <= pair_valid_x1;
-            pair_valid_x3 <= pair_valid_x2;
-            if (pair_valid_x0) begin
-                pair_word_x1 <= pair_word_x0;
+            clu_pair_valid_x1 <= clu_pair_valid_x0;
+            clu_pair_valid_x2 <= clu_pair_valid_x1;
+            clu_pair_valid_x3 <= clu_pair_valid_x2;
+            if (clu_pair_valid_x0) begin
+                clu_pair_word_x1 <= clu_pair_word_x0;
             end
-            if (pair_valid_x1) begin
-                pair_word_x2 <= pair_word_x1;
+            if (clu_pair_valid_x1) begin
+                clu_pair_word_x2 <= clu_pair_word_x1;
             end
-            if (pair_valid_x2) begin
-                pair_word_x3 <= pair_word_x2;
+            if (clu_pair_valid_x2) begin
+                clu_pair_word_x3 <= clu_pair_word_x2;
             end
         end
     end
@@ -236,48 +236,48 @@ module ajk_clu_pair #(
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_exchange
             // x0: inputs plus L1
-            wire signed [LLR_W-1:0] l1_x0 = pair_fold1[pair_word_x0*MSG_W+lane*LLR_W+:LLR_W];
-            wire signed [LLR_W-1:0] va_x0 = pair_va_q[pair_word_x0][lane*LLR_W+:LLR_W];
-            wire signed [LLR_W-1:0] vb_x0 = pair_vb_q[pair_word_x0][lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] l1_x0 = clu_pair_fold1[clu_pair_word_x0*MSG_W+lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] va_x0 = clu_pair_va_q[clu_pair_word_x0][lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] vb_x0 = clu_pair_vb_q[clu_pair_word_x0][lane*LLR_W+:LLR_W];
 
-            assign vbl1_next[lane*E11_W+:E11_W] = {vb_x0[LLR_W-1], vb_x0} + {l1_x0[LLR_W-1], l1_x0};
-            assign val1_next[lane*E11_W+:E11_W] = {va_x0[LLR_W-1], va_x0} + {l1_x0[LLR_W-1], l1_x0};
+            assign clu_pair_vbl1_next[lane*E11_W+:E11_W] = {vb_x0[LLR_W-1], vb_x0} + {l1_x0[LLR_W-1], l1_x0};
+            assign clu_pair_val1_next[lane*E11_W+:E11_W] = {va_x0[LLR_W-1], va_x0} + {l1_x0[LLR_W-1], l1_x0};
 
             // x1: the negated max* operands
-            wire signed [LLR_W-1:0] l1_x1 = pair_fold1[pair_word_x1*MSG_W+lane*LLR_W+:LLR_W];
-            wire signed [LLR_W-1:0] l2_x1 = pair_l2_x1[lane*LLR_W+:LLR_W];
-            wire signed [LLR_W-1:0] va_x1 = pair_va_q[pair_word_x1][lane*LLR_W+:LLR_W];
-            wire signed [LLR_W-1:0] vb_x1 = pair_vb_q[pair_word_x1][lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] l1_x1 = clu_pair_fold1[clu_pair_word_x1*MSG_W+lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] l2_x1 = clu_pair_l2_x1[lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] va_x1 = clu_pair_va_q[clu_pair_word_x1][lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] vb_x1 = clu_pair_vb_q[clu_pair_word_x1][lane*LLR_W+:LLR_W];
             wire signed [D_W-1:0] l1_ext = {{2{l1_x1[LLR_W-1]}}, l1_x1};
             wire signed [D_W-1:0] l2_ext = {{2{l2_x1[LLR_W-1]}}, l2_x1};
             wire signed [D_W-1:0] vbl1_x1 = {
-                pair_vbl1_x1[lane*E11_W+E11_W-1], pair_vbl1_x1[lane*E11_W+:E11_W]
+                clu_pair_vbl1_x1[lane*E11_W+E11_W-1], clu_pair_vbl1_x1[lane*E11_W+:E11_W]
             };
             wire signed [D_W-1:0] val1_x1 = {
-                pair_val1_x1[lane*E11_W+E11_W-1], pair_val1_x1[lane*E11_W+:E11_W]
+                clu_pair_val1_x1[lane*E11_W+E11_W-1], clu_pair_val1_x1[lane*E11_W+:E11_W]
             };
 
-            assign neg_w_next[lane*D_W+:D_W] = -l1_ext - l2_ext;
-            assign neg_d01_next[lane*D_W+:D_W] = -vbl1_x1 - l2_ext;
-            assign neg_d10_next[lane*D_W+:D_W] = -val1_x1 - l2_ext;
-            assign neg_va_x2_next[lane*D_W+:D_W] = -{{2{va_x1[LLR_W-1]}}, va_x1};
-            assign neg_vb_x2_next[lane*D_W+:D_W] = -{{2{vb_x1[LLR_W-1]}}, vb_x1};
+            assign clu_pair_neg_w_next[lane*D_W+:D_W] = -l1_ext - l2_ext;
+            assign clu_pair_neg_d01_next[lane*D_W+:D_W] = -vbl1_x1 - l2_ext;
+            assign clu_pair_neg_d10_next[lane*D_W+:D_W] = -val1_x1 - l2_ext;
+            assign clu_pair_neg_va_x2_next[lane*D_W+:D_W] = -{{2{va_x1[LLR_W-1]}}, va_x1};
+            assign clu_pair_neg_vb_x2_next[lane*D_W+:D_W] = -{{2{vb_x1[LLR_W-1]}}, vb_x1};
 
             // x2: V and the four max* terms
-            wire signed [LLR_W-1:0] parity_x2 = pair_parity_q[pair_word_x2][lane*LLR_W+:LLR_W];
-            wire signed [LLR_W-1:0] l2_x2 = pair_l2_x2[lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] parity_x2 = clu_pair_parity_q[clu_pair_word_x2][lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] l2_x2 = clu_pair_l2_x2[lane*LLR_W+:LLR_W];
             wire signed [E11_W-1:0] v_sum     = {parity_x2[LLR_W-1], parity_x2} + {l2_x2[LLR_W-1], l2_x2};
-            wire signed [D_W-1:0] neg_w = pair_neg_w_x2[lane*D_W+:D_W];
-            wire signed [D_W-1:0] neg_va = pair_neg_va_x2[lane*D_W+:D_W];
-            wire signed [D_W-1:0] neg_vb = pair_neg_vb_x2[lane*D_W+:D_W];
-            wire signed [D_W-1:0] neg_d01 = pair_neg_d01_x2[lane*D_W+:D_W];
-            wire signed [D_W-1:0] neg_d10 = pair_neg_d10_x2[lane*D_W+:D_W];
+            wire signed [D_W-1:0] neg_w = clu_pair_neg_w_x2[lane*D_W+:D_W];
+            wire signed [D_W-1:0] neg_va = clu_pair_neg_va_x2[lane*D_W+:D_W];
+            wire signed [D_W-1:0] neg_vb = clu_pair_neg_vb_x2[lane*D_W+:D_W];
+            wire signed [D_W-1:0] neg_d01 = clu_pair_neg_d01_x2[lane*D_W+:D_W];
+            wire signed [D_W-1:0] neg_d10 = clu_pair_neg_d10_x2[lane*D_W+:D_W];
             wire signed [DM_W-1:0] a_even;
             wire signed [DM_W-1:0] a_odd;
             wire signed [DM_W-1:0] b_even;
             wire signed [DM_W-1:0] b_odd;
 
-            assign virtual_next[lane*LLR_W+:LLR_W] = (v_sum > $signed(
+            assign clu_pair_virtual_new[lane*LLR_W+:LLR_W] = (v_sum > $signed(
                 {1'b0, LLR_POS}
             )) ? LLR_POS : (v_sum < $signed(
                 {1'b1, LLR_NEG}
@@ -315,23 +315,23 @@ module ajk_clu_pair #(
                 .max_out(b_odd)
             );
 
-            assign a_even_next[lane*DM_W+:DM_W] = a_even;
-            assign a_odd_next[lane*DM_W+:DM_W]  = a_odd;
-            assign b_even_next[lane*DM_W+:DM_W] = b_even;
-            assign b_odd_next[lane*DM_W+:DM_W]  = b_odd;
+            assign clu_pair_a_even_next[lane*DM_W+:DM_W] = a_even;
+            assign clu_pair_a_odd_next[lane*DM_W+:DM_W]  = a_odd;
+            assign clu_pair_b_even_next[lane*DM_W+:DM_W] = b_even;
+            assign clu_pair_b_odd_next[lane*DM_W+:DM_W]  = b_odd;
 
             // x3: differences and saturation
-            wire signed [DM_W:0] a_diff = {pair_a_even_x3[lane*DM_W+DM_W-1], pair_a_even_x3[lane*DM_W+:DM_W]} -
-                                          {pair_a_odd_x3[lane*DM_W+DM_W-1], pair_a_odd_x3[lane*DM_W+:DM_W]};
-            wire signed [DM_W:0] b_diff = {pair_b_even_x3[lane*DM_W+DM_W-1], pair_b_even_x3[lane*DM_W+:DM_W]} -
-                                          {pair_b_odd_x3[lane*DM_W+DM_W-1], pair_b_odd_x3[lane*DM_W+:DM_W]};
+            wire signed [DM_W:0] a_diff = {clu_pair_a_even_x3[lane*DM_W+DM_W-1], clu_pair_a_even_x3[lane*DM_W+:DM_W]} -
+                                          {clu_pair_a_odd_x3[lane*DM_W+DM_W-1], clu_pair_a_odd_x3[lane*DM_W+:DM_W]};
+            wire signed [DM_W:0] b_diff = {clu_pair_b_even_x3[lane*DM_W+DM_W-1], clu_pair_b_even_x3[lane*DM_W+:DM_W]} -
+                                          {clu_pair_b_odd_x3[lane*DM_W+DM_W-1], clu_pair_b_odd_x3[lane*DM_W+:DM_W]};
 
-            assign msg_a_next[lane*LLR_W+:LLR_W] = (a_diff > $signed(
+            assign clu_pair_msg_a_new[lane*LLR_W+:LLR_W] = (a_diff > $signed(
                 {{(DM_W - LLR_W + 1) {1'b0}}, LLR_POS}
             )) ? LLR_POS : (a_diff < $signed(
                 {{(DM_W - LLR_W + 1) {1'b1}}, LLR_NEG}
             )) ? LLR_NEG : a_diff[LLR_W-1:0];
-            assign msg_b_next[lane*LLR_W+:LLR_W] = (b_diff > $signed(
+            assign clu_pair_msg_b_new[lane*LLR_W+:LLR_W] = (b_diff > $signed(
                 {{(DM_W - LLR_W + 1) {1'b0}}, LLR_POS}
             )) ? LLR_POS : (b_diff < $signed(
                 {{(DM_W - LLR_W + 1) {1'b1}}, LLR_NEG}
@@ -340,23 +340,23 @@ module ajk_clu_pair #(
     endgenerate
 
     always @(posedge clk) begin
-        if (pair_valid_x0) begin
-            pair_vbl1_x1 <= vbl1_next;
-            pair_val1_x1 <= val1_next;
+        if (clu_pair_valid_x0) begin
+            clu_pair_vbl1_x1 <= clu_pair_vbl1_next;
+            clu_pair_val1_x1 <= clu_pair_val1_next;
         end
-        if (pair_valid_x1) begin
-            pair_neg_w_x2   <= neg_w_next;
-            pair_neg_d01_x2 <= neg_d01_next;
-            pair_neg_d10_x2 <= neg_d10_next;
-            pair_neg_va_x2  <= neg_va_x2_next;
-            pair_neg_vb_x2  <= neg_vb_x2_next;
-            pair_l2_x2      <= pair_l2_x1;
+        if (clu_pair_valid_x1) begin
+            clu_pair_neg_w_x2   <= clu_pair_neg_w_next;
+            clu_pair_neg_d01_x2 <= clu_pair_neg_d01_next;
+            clu_pair_neg_d10_x2 <= clu_pair_neg_d10_next;
+            clu_pair_neg_va_x2  <= clu_pair_neg_va_x2_next;
+            clu_pair_neg_vb_x2  <= clu_pair_neg_vb_x2_next;
+            clu_pair_l2_x2      <= clu_pair_l2_x1;
         end
-        if (pair_valid_x2) begin
-            pair_a_even_x3 <= a_even_next;
-            pair_a_odd_x3  <= a_odd_next;
-            pair_b_even_x3 <= b_even_next;
-            pair_b_odd_x3  <= b_odd_next;
+        if (clu_pair_valid_x2) begin
+            clu_pair_a_even_x3 <= clu_pair_a_even_next;
+            clu_pair_a_odd_x3  <= clu_pair_a_odd_next;
+            clu_pair_b_even_x3 <= clu_pair_b_even_next;
+            clu_pair_b_odd_x3  <= clu_pair_b_odd_next;
         end
     end
 
@@ -365,33 +365,33 @@ module ajk_clu_pair #(
     // word 1 waits beside them, so that the emit stage has no word select. The
     // exchange has written both long before the emit pass leaves word 0.
     always @(posedge clk) begin
-        if (pair_valid_x2 && !pair_word_x2) begin
-            pair_virtual_cur <= virtual_next;
-        end else if (pair_advance) begin
-            pair_virtual_cur <= pair_virtual_next;
+        if (clu_pair_valid_x2 && !clu_pair_word_x2) begin
+            clu_pair_virtual_cur <= clu_pair_virtual_new;
+        end else if (clu_pair_advance) begin
+            clu_pair_virtual_cur <= clu_pair_virtual_next;
         end
-        if (pair_valid_x2 && pair_word_x2) begin
-            pair_virtual_next <= virtual_next;
+        if (clu_pair_valid_x2 && clu_pair_word_x2) begin
+            clu_pair_virtual_next <= clu_pair_virtual_new;
         end
-        if (pair_valid_x3 && !pair_word_x3) begin
-            pair_msg_a_cur <= msg_a_next;
-            pair_msg_b_cur <= msg_b_next;
-        end else if (pair_advance) begin
-            pair_msg_a_cur <= pair_msg_a_next;
-            pair_msg_b_cur <= pair_msg_b_next;
+        if (clu_pair_valid_x3 && !clu_pair_word_x3) begin
+            clu_pair_msg_a_cur <= clu_pair_msg_a_new;
+            clu_pair_msg_b_cur <= clu_pair_msg_b_new;
+        end else if (clu_pair_advance) begin
+            clu_pair_msg_a_cur <= clu_pair_msg_a_next;
+            clu_pair_msg_b_cur <= clu_pair_msg_b_next;
         end
-        if (pair_valid_x3 && pair_word_x3) begin
-            pair_msg_a_next <= msg_a_next;
-            pair_msg_b_next <= msg_b_next;
+        if (clu_pair_valid_x3 && clu_pair_word_x3) begin
+            clu_pair_msg_a_next <= clu_pair_msg_a_new;
+            clu_pair_msg_b_next <= clu_pair_msg_b_new;
         end
     end
 
     // OUTPUTS
-    assign pair_parity = {pair_parity_q[1], pair_parity_q[0]};
-    assign pair_virtual = pair_virtual_cur;
-    assign pair_msg_a = pair_msg_a_cur;
-    assign pair_msg_b = pair_msg_b_cur;
-    assign pair_busy    = pair_valid_p1 || pair_valid_p2 || pair_valid_x1 || pair_valid_x2 ||
-                          pair_valid_x3;
+    assign clu_pair_parity = {clu_pair_parity_q[1], clu_pair_parity_q[0]};
+    assign clu_pair_virtual = clu_pair_virtual_cur;
+    assign clu_pair_msg_a = clu_pair_msg_a_cur;
+    assign clu_pair_msg_b = clu_pair_msg_b_cur;
+    assign clu_pair_busy    = clu_pair_valid_p1 || clu_pair_valid_p2 || clu_pair_valid_x1 || clu_pair_valid_x2 ||
+                          clu_pair_valid_x3;
 
 endmodule

@@ -7,29 +7,29 @@ module ajk_clu_role #(
     input wire rst_n,
 
     // ARRIVAL STAGE
-    input wire                role_load_in,  // a collect or emit beat arrives
-    input wire [LANES*17-1:0] role_post_in,
-    input wire [LANES*10-1:0] role_old_in,
+    input wire                clu_role_load_in,  // a collect or emit beat arrives
+    input wire [LANES*17-1:0] clu_role_post_in,
+    input wire [LANES*10-1:0] clu_role_old_in,
 
     // FOLD STAGE
-    input  wire                  role_active_s1,      // the beat carries this role
-    input  wire                  role_collect_s1,
-    input  wire                  role_first_s1,
-    input  wire                  role_last_s1,
-    input  wire                  role_rem_s1,         // the slot is a rem slot of this role
-    input  wire                  role_word_s1,
-    input  wire [     LANES-1:0] role_syndrome_s1,
-    output wire [  LANES*10-1:0] role_v_s1,
-    output wire [  LANES*10-1:0] role_prefix_wdata,
-    output wire                  role_prefix_wempty,
-    input  wire [  LANES*10-1:0] role_prefix_rdata,
-    input  wire                  role_prefix_rempty,
-    output wire [2*LANES*10-1:0] role_fold,           // signed fold over the rem slots, per word
+    input wire clu_role_active_s1,  // the beat carries this role
+    input wire clu_role_collect_s1,
+    input wire clu_role_first_s1,
+    input wire clu_role_last_s1,
+    input wire clu_role_rem_s1,  // the slot is a rem slot of this role
+    input wire clu_role_word_s1,
+    input wire [LANES-1:0] clu_role_syndrome_s1,
+    output wire [LANES*10-1:0] clu_role_v_s1,
+    output wire [LANES*10-1:0] clu_role_prefix_wdata,
+    output wire clu_role_prefix_wempty,
+    input wire [LANES*10-1:0] clu_role_prefix_rdata,
+    input wire clu_role_prefix_rempty,
+    output wire [2*LANES*10-1:0] clu_role_fold,  // signed fold over the rem slots, per word
 
     // MESSAGE STAGE
-    input  wire [   LANES-1:0] role_syndrome_s2,
-    input  wire [LANES*10-1:0] role_virtual_s2,   // V or X of the beat's word
-    output wire [LANES*10-1:0] role_msg_s2
+    input  wire [   LANES-1:0] clu_role_syndrome_s2,
+    input  wire [LANES*10-1:0] clu_role_virtual_s2,   // V or X of the beat's word
+    output wire [LANES*10-1:0] clu_role_msg_s2
 );
 
     `include "ajk_defs.vh"
@@ -47,49 +47,49 @@ module ajk_clu_role #(
     genvar lane;
 
     // EXTRINSIC INPUT
-    wire [MSG_W-1:0] ext_v_in;
-    reg  [MSG_W-1:0] role_v_q;
+    wire [MSG_W-1:0] clu_role_ext_v_in;
+    reg  [MSG_W-1:0] clu_role_v_q;
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_ext
-            wire signed [POST_W-1:0] post = role_post_in[lane*POST_W+:POST_W];
-            wire signed [LLR_W-1:0] old = role_old_in[lane*LLR_W+:LLR_W];
+            wire signed [POST_W-1:0] post = clu_role_post_in[lane*POST_W+:POST_W];
+            wire signed [LLR_W-1:0] old = clu_role_old_in[lane*LLR_W+:LLR_W];
             wire signed [POST_W:0]   diff = {post[POST_W-1], post} -
                                             {{(POST_W - LLR_W + 1) {old[LLR_W-1]}}, old};
 
-            assign ext_v_in[lane*LLR_W+:LLR_W] = (diff > EXT_MAX) ? LLR_POS :
+            assign clu_role_ext_v_in[lane*LLR_W+:LLR_W] = (diff > EXT_MAX) ? LLR_POS :
                                                  (diff < EXT_MIN) ? LLR_NEG :
                                                  diff[LLR_W-1:0];
         end
     endgenerate
 
     always @(posedge clk) begin
-        if (role_load_in) begin
-            role_v_q <= ext_v_in;
+        if (clu_role_load_in) begin
+            clu_role_v_q <= clu_role_ext_v_in;
         end
     end
 
-    assign role_v_s1 = role_v_q;
+    assign clu_role_v_s1 = clu_role_v_q;
 
     // FOLD REGISTER
     // The collect pass folds forward with the syndrome sign applied to the first
     // rem input, so prefixes and the final fold carry (-1)^s. The emit pass
     // reuses the register for the unsigned suffix fold.
-    reg  [MSG_W-1:0] role_fold_q;
-    reg              role_fold_empty_q;
-    reg  [MSG_W-1:0] role_word_fold_q                                   [0:1];
-    wire             fold_empty_in = role_first_s1 || role_fold_empty_q;
-    wire             fold_empty_next = fold_empty_in && !role_rem_s1;
-    wire [MSG_W-1:0] fold_next;
-    wire [MSG_W-1:0] fold_final;
-    wire [MSG_W-1:0] fb_next;
+    reg  [MSG_W-1:0] clu_role_fold_q;
+    reg              clu_role_fold_empty_q;
+    reg  [MSG_W-1:0] clu_role_word_fold_q                                                  [0:1];
+    wire             clu_role_fold_empty_in = clu_role_first_s1 || clu_role_fold_empty_q;
+    wire             clu_role_fold_empty_next = clu_role_fold_empty_in && !clu_role_rem_s1;
+    wire [MSG_W-1:0] clu_role_fold_next;
+    wire [MSG_W-1:0] clu_role_fold_final;
+    wire [MSG_W-1:0] clu_role_fb_next;
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_fold
-            wire signed [LLR_W-1:0] v = role_v_q[lane*LLR_W+:LLR_W];
-            wire signed [LLR_W-1:0] acc = role_fold_q[lane*LLR_W+:LLR_W];
-            wire signed [LLR_W-1:0] prefix = role_prefix_rdata[lane*LLR_W+:LLR_W];
-            wire                    negate = role_syndrome_s1[lane];
+            wire signed [LLR_W-1:0] v = clu_role_v_q[lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] acc = clu_role_fold_q[lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] prefix = clu_role_prefix_rdata[lane*LLR_W+:LLR_W];
+            wire                    negate = clu_role_syndrome_s1[lane];
             wire signed [LLR_W-1:0] step;
             wire signed [LLR_W-1:0] pair_fb;
             wire signed [LLR_W-1:0] start;
@@ -101,11 +101,11 @@ module ajk_clu_role #(
                 .box_out(step)
             );
 
-            assign start = (role_collect_s1 && negate) ? -v : v;
-            assign next = fold_empty_in ? start : step;
-            assign fold_next[lane*LLR_W+:LLR_W] = next;
-            assign fold_final[lane*LLR_W+:LLR_W] = fold_empty_next ? (negate ? LLR_NEG : LLR_POS) :
-                                                   role_rem_s1 ? next : acc;
+            assign start = (clu_role_collect_s1 && negate) ? -v : v;
+            assign next = clu_role_fold_empty_in ? start : step;
+            assign clu_role_fold_next[lane*LLR_W+:LLR_W] = next;
+            assign clu_role_fold_final[lane*LLR_W+:LLR_W] = clu_role_fold_empty_next ? (negate ? LLR_NEG : LLR_POS) :
+                                                   clu_role_rem_s1 ? next : acc;
 
             // Prefix against suffix. An empty prefix leaves the suffix, which still
             // needs the syndrome sign that the prefix would have carried.
@@ -115,54 +115,54 @@ module ajk_clu_role #(
                 .box_out(pair_fb)
             );
 
-            assign fb_next[lane*LLR_W+:LLR_W] = role_prefix_rempty ? (negate ? -acc : acc) :
-                                                fold_empty_in ? prefix : pair_fb;
+            assign clu_role_fb_next[lane*LLR_W+:LLR_W] = clu_role_prefix_rempty ? (negate ? -acc : acc) :
+                                                clu_role_fold_empty_in ? prefix : pair_fb;
         end
     endgenerate
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            role_fold_empty_q <= 1'b1;
-        end else if (role_active_s1) begin
-            role_fold_empty_q <= fold_empty_next;
+            clu_role_fold_empty_q <= 1'b1;
+        end else if (clu_role_active_s1) begin
+            clu_role_fold_empty_q <= clu_role_fold_empty_next;
         end
     end
 
     always @(posedge clk) begin
-        if (role_active_s1 && role_rem_s1) begin
-            role_fold_q <= fold_next;
+        if (clu_role_active_s1 && clu_role_rem_s1) begin
+            clu_role_fold_q <= clu_role_fold_next;
         end
-        if (role_active_s1 && role_collect_s1 && role_last_s1) begin
-            role_word_fold_q[role_word_s1] <= fold_final;
+        if (clu_role_active_s1 && clu_role_collect_s1 && clu_role_last_s1) begin
+            clu_role_word_fold_q[clu_role_word_s1] <= clu_role_fold_final;
         end
     end
 
-    assign role_prefix_wdata  = role_fold_q;
-    assign role_prefix_wempty = fold_empty_in;
-    assign role_fold          = {role_word_fold_q[1], role_word_fold_q[0]};
+    assign clu_role_prefix_wdata  = clu_role_fold_q;
+    assign clu_role_prefix_wempty = clu_role_fold_empty_in;
+    assign clu_role_fold          = {clu_role_word_fold_q[1], clu_role_word_fold_q[0]};
 
     // MESSAGE
-    reg [MSG_W-1:0] role_fb_q;
-    reg             role_fb_empty_q;
+    reg [MSG_W-1:0] clu_role_fb_q;
+    reg             clu_role_fb_empty_q;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            role_fb_empty_q <= 1'b0;
-        end else if (role_active_s1 && !role_collect_s1) begin
-            role_fb_empty_q <= role_prefix_rempty && fold_empty_in;
+            clu_role_fb_empty_q <= 1'b0;
+        end else if (clu_role_active_s1 && !clu_role_collect_s1) begin
+            clu_role_fb_empty_q <= clu_role_prefix_rempty && clu_role_fold_empty_in;
         end
     end
 
     always @(posedge clk) begin
-        if (role_active_s1 && !role_collect_s1) begin
-            role_fb_q <= fb_next;
+        if (clu_role_active_s1 && !clu_role_collect_s1) begin
+            clu_role_fb_q <= clu_role_fb_next;
         end
     end
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_msg
-            wire signed [LLR_W-1:0] fb = role_fb_q[lane*LLR_W+:LLR_W];
-            wire signed [LLR_W-1:0] virt = role_virtual_s2[lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] fb = clu_role_fb_q[lane*LLR_W+:LLR_W];
+            wire signed [LLR_W-1:0] virt = clu_role_virtual_s2[lane*LLR_W+:LLR_W];
             wire signed [LLR_W-1:0] combined;
 
             ajk_boxplus u_final (
@@ -171,8 +171,8 @@ module ajk_clu_role #(
                 .box_out(combined)
             );
 
-            assign role_msg_s2[lane*LLR_W+:LLR_W] = !role_fb_empty_q ? combined :
-                                                    role_syndrome_s2[lane] ? -virt : virt;
+            assign clu_role_msg_s2[lane*LLR_W+:LLR_W] = !clu_role_fb_empty_q ? combined :
+                                                    clu_role_syndrome_s2[lane] ? -virt : virt;
         end
     endgenerate
 

@@ -30,9 +30,9 @@ module ajk_clu_checker #(
     input logic                              clu_idle,
 
     // INTERNALS
-    input logic [CLU_ENGINES-1:0] engine_collect_in,
-    input logic [CLU_ENGINES-1:0] engine_emit_in,
-    input logic [CLU_ENGINES-1:0] engine_em_valid
+    input logic [CLU_ENGINES-1:0] clu_engine_collect_in,
+    input logic [CLU_ENGINES-1:0] clu_engine_emit_in,
+    input logic [CLU_ENGINES-1:0] clu_engine_em_valid
 );
 
     `include "ajk_defs.vh"
@@ -250,27 +250,31 @@ module ajk_clu_checker #(
 
     a_engines_take_collect :
     assert property (@(posedge clk) disable iff (!rst_n)
-        engine_collect_in == (collect ? pass_engines : '0))
+        clu_engine_collect_in == (collect ? pass_engines : '0))
     else
         $error(
             "clu: collect beat taken by engines %b, pass enables %b",
-            engine_collect_in,
+            clu_engine_collect_in,
             pass_engines
         );
 
     a_engines_take_emit :
-    assert property (@(posedge clk) disable iff (!rst_n) engine_emit_in == emit_engines)
+    assert property (@(posedge clk) disable iff (!rst_n) clu_engine_emit_in == emit_engines)
     else
         $error(
-            "clu: emit read beat taken by engines %b, pass enables %b", engine_emit_in, pass_engines
+            "clu: emit read beat taken by engines %b, pass enables %b",
+            clu_engine_emit_in,
+            pass_engines
         );
 
     a_engines_emit_together :
-    assert property (@(posedge clk) disable iff (!rst_n) engine_em_valid == (clu_em_valid ? $past(
+    assert property (@(posedge clk) disable iff (!rst_n) clu_engine_em_valid == (clu_em_valid ? $past(
         emit_engines, EMIT_LAT
     ) : '0))
     else
-        $error("clu: engines %b emitted, not the engines of the emit beat's pass", engine_em_valid);
+        $error(
+            "clu: engines %b emitted, not the engines of the emit beat's pass", clu_engine_em_valid
+        );
 
     // EMIT COUNT
     a_emit_follows_read :
@@ -343,15 +347,15 @@ module ajk_clu_engine_checker (
     input logic clk,
     input logic rst_n,
 
-    input logic       engine_collect_in,
-    input logic       engine_emit_in,
-    input logic       engine_side_in,
-    input logic       engine_word_in,
-    input logic [2:0] engine_slot_in,
-    input logic       engine_first_in,
-    input logic       prefix_enable,
-    input logic       prefix_write,
-    input logic [4:0] prefix_addr,
+    input logic       clu_engine_collect_in,
+    input logic       clu_engine_emit_in,
+    input logic       clu_engine_side_in,
+    input logic       clu_engine_word_in,
+    input logic [2:0] clu_engine_slot_in,
+    input logic       clu_engine_first_in,
+    input logic       clu_prefix_enable,
+    input logic       clu_prefix_write,
+    input logic [4:0] clu_prefix_addr,
     input logic       clu_collect_s1,
     input logic       clu_emit_s1,
     input logic       clu_side_s1,
@@ -360,16 +364,16 @@ module ajk_clu_engine_checker (
 );
 
     logic        pass_start;
-    logic        prefix_read;
+    logic        clu_prefix_read;
     logic [31:0] prefix_written;
     logic        read_q;
     logic [ 4:0] read_addr_q;
     logic        hold_valid;
     logic [ 4:0] hold_addr;
 
-    assign pass_start = engine_collect_in && !engine_side_in && !engine_word_in && (engine_slot_in == '0) &&
-        engine_first_in;
-    assign prefix_read = prefix_enable && !prefix_write;
+    assign pass_start = clu_engine_collect_in && !clu_engine_side_in && !clu_engine_word_in && (clu_engine_slot_in == '0) &&
+        clu_engine_first_in;
+    assign clu_prefix_read = clu_prefix_enable && !clu_prefix_write;
 
     always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -379,12 +383,12 @@ module ajk_clu_engine_checker (
             hold_valid     <= 1'b0;
             hold_addr      <= '0;
         end else begin
-            read_q      <= prefix_read;
-            read_addr_q <= prefix_addr;
+            read_q      <= clu_prefix_read;
+            read_addr_q <= clu_prefix_addr;
             if (pass_start) begin
                 prefix_written <= '0;
-            end else if (prefix_enable && prefix_write) begin
-                prefix_written[prefix_addr] <= 1'b1;
+            end else if (clu_prefix_enable && clu_prefix_write) begin
+                prefix_written[clu_prefix_addr] <= 1'b1;
             end
             if (pass_start) begin
                 hold_valid <= 1'b0;
@@ -396,11 +400,14 @@ module ajk_clu_engine_checker (
     end
 
     a_prefix_written :
-    assert property (@(posedge clk) disable iff (!rst_n) prefix_read |-> prefix_written[prefix_addr])
-    else $error("clu engine: prefix entry %0d read before it was written in the pass", prefix_addr);
+    assert property (@(posedge clk) disable iff (!rst_n) clu_prefix_read |-> prefix_written[clu_prefix_addr])
+    else
+        $error(
+            "clu engine: prefix entry %0d read before it was written in the pass", clu_prefix_addr
+        );
 
     a_prefix_port :
-    assert property (@(posedge clk) disable iff (!rst_n) !(clu_collect_s1 && engine_emit_in))
+    assert property (@(posedge clk) disable iff (!rst_n) !(clu_collect_s1 && clu_engine_emit_in))
     else $error("clu engine: prefix write and emit read beat in the same cycle");
 
     a_prefix_ahead :
@@ -439,26 +446,26 @@ bind ajk_clu ajk_clu_checker #(
     .clu_em_weight          (clu_em_weight),
     .clu_em_pass_last       (clu_em_pass_last),
     .clu_idle               (clu_idle),
-    .engine_collect_in      (engine_collect_in),
-    .engine_emit_in         (engine_emit_in),
-    .engine_em_valid        (engine_em_valid)
+    .clu_engine_collect_in  (clu_engine_collect_in),
+    .clu_engine_emit_in     (clu_engine_emit_in),
+    .clu_engine_em_valid    (clu_engine_em_valid)
 );
 
 bind ajk_clu_engine ajk_clu_engine_checker u_ajk_clu_engine_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .engine_collect_in(engine_collect_in),
-    .engine_emit_in   (engine_emit_in),
-    .engine_side_in   (engine_side_in),
-    .engine_word_in   (engine_word_in),
-    .engine_slot_in   (engine_slot_in),
-    .engine_first_in  (engine_first_in),
-    .prefix_enable    (prefix_enable),
-    .prefix_write     (prefix_write),
-    .prefix_addr      (prefix_addr),
-    .clu_collect_s1   (clu_collect_s1),
-    .clu_emit_s1      (clu_emit_s1),
-    .clu_side_s1      (clu_side_s1),
-    .clu_word_s1      (clu_word_s1),
-    .clu_slot_s1      (clu_slot_s1)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .clu_engine_collect_in(clu_engine_collect_in),
+    .clu_engine_emit_in   (clu_engine_emit_in),
+    .clu_engine_side_in   (clu_engine_side_in),
+    .clu_engine_word_in   (clu_engine_word_in),
+    .clu_engine_slot_in   (clu_engine_slot_in),
+    .clu_engine_first_in  (clu_engine_first_in),
+    .clu_prefix_enable    (clu_prefix_enable),
+    .clu_prefix_write     (clu_prefix_write),
+    .clu_prefix_addr      (clu_prefix_addr),
+    .clu_collect_s1       (clu_collect_s1),
+    .clu_emit_s1          (clu_emit_s1),
+    .clu_side_s1          (clu_side_s1),
+    .clu_word_s1          (clu_word_s1),
+    .clu_slot_s1          (clu_slot_s1)
 );
