@@ -30,6 +30,7 @@ package ajk_tb_pkg;
   `include "ajk_tests_spec.svh"
   `include "ajk_tests_soak.svh"
   `include "ajk_tests_reset.svh"
+  `include "ajk_tests_drain.svh"
 
   function automatic ajk_test ajk_make_test(string name, ajk_env env);
     ajk_code code;
@@ -325,6 +326,10 @@ package ajk_tb_pkg;
       "reset_in_write": begin
         reset_in_write = new(env);
         return reset_in_write;
+      end
+      "drained_status": begin
+        ajk_test_drained_status drained_status = new(env);
+        return drained_status;
       end
       "soak", "soak_reset": begin
         soak = new(name, env, name == "soak_reset");

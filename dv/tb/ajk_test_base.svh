@@ -63,6 +63,13 @@ class ajk_test;
       fail($sformatf("STATUS 0x%08x %s: expected IDLE %0d, BUSY %0d", status, when, idle, busy));
   endtask
 
+  task expect_drained(bit drained, string when);
+    bit [31:0] status;
+    env.read_status(status);
+    if (status[AJK_STAT_DRAINED] != drained)
+      fail($sformatf("STATUS 0x%08x %s: expected DRAINED %0d", status, when, drained));
+  endtask
+
   task wait_idle(int max_cycles = 100_000);
     bit [31:0] status;
     int n = 0;

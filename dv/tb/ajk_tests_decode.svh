@@ -214,9 +214,11 @@ class ajk_test_output_backpressure extends ajk_test;
                        int'(jobs[2].last_beat_cycle != 0) + int'(jobs[3].first_beat_cycle != 0)
              ));
       expect_status_bits(0, 1, "with the outputs held");
+      expect_drained(0, "with the outputs held");
       env.res_mon.hold  = 0;
       env.soft_mon.hold = 0;
       env.wait_drained();
+      expect_drained(1, "after the held outputs were read");
     end
   endtask
 endclass

@@ -18,9 +18,11 @@ class ajk_test_reg_access extends ajk_test;
     bit [31:0] want = env.model.read(addr, idle);
     bit [ 1:0] want_resp = env.model.read_resp(addr);
     env.read_reg(addr, data, resp);
+    // The model keeps no output buffers, so DRAINED is taken from the scoreboard.
     if (addr == AJK_REG_STATUS) begin
       data[AJK_STAT_BUSY] = 0;
       want[AJK_STAT_BUSY] = 0;
+      want[AJK_STAT_DRAINED] = idle && env.sb.drained();
     end
     if (data != want || resp != want_resp)
       fail($sformatf(
@@ -117,9 +119,11 @@ class ajk_test_reg_access extends ajk_test;
     env.expect_write(AJK_REG_CTRL, {16'h0, job.tag, 8'h03}, 2,
                      "to set ENABLE and abort with a job in the core");
     expect_status_bits(0, 1, "with a job in the core and ENABLE cleared");
+    expect_drained(0, "with a job in the core and ENABLE cleared");
     env.wait_drained();
     if (job.status_aborted()) fail("a rejected CTRL write took its ABORT bit");
     expect_status_bits(1, 0, "after the job left");
+    expect_drained(1, "after the job left");
 
     // NOT IDLE WITH ENABLE CLEARED: a packet partly received
     env.program_ok(code);
@@ -135,6 +139,7 @@ class ajk_test_reg_access extends ajk_test;
     env.expect_write(AJK_REG_GEOMETRY, 32'h0000_1166, 2, "with a packet partly received");
     env.expect_write(AJK_REG_CTRL, 32'h1, 2, "to set ENABLE with a packet partly received");
     expect_status_bits(0, 0, "with a packet partly received");
+    expect_drained(0, "with a packet partly received");
     env.synd.release_hold = 1;
     env.wait_drained();
     expect_status_bits(1, 0, "after the packet was decoded");

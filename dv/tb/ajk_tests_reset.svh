@@ -98,6 +98,7 @@ class ajk_test_reset_ops extends ajk_test_spec;
     ajk_job job = env.random_job(code, 20_000);
     env.model.reset();
     want_data = env.model.read(read_addr, 1);
+    if (read_addr == AJK_REG_STATUS) want_data[AJK_STAT_DRAINED] = 1;
     want = env.model.write(write_addr, write_data, 4'hF, 1);
     env.axil.max_delay = 0;
     env.synd.gap_pct = 0;
@@ -183,6 +184,7 @@ class ajk_test_reset_in_commit extends ajk_test_reset_ops;
       while (held.offered_cycle == 0) env.wait_cycles(1);
       env.set_enable(0);
       wait_idle();
+      expect_drained(0, $sformatf("idle with ENABLE cleared and a result held, round %0d", round));
 
       // A FAILED COMMIT, THEN THE COMMIT THAT RESET CUTS
       env.configure(bad, err, 0);

@@ -693,6 +693,8 @@ class ajk_test_reset_first_cycle extends ajk_test_spec;
       if (syndrome && job.first_beat_cycle != 0)
         fail("a syndrome beat was taken with ENABLE at 0 after reset");
       env.axil.max_delay = 2;
+      expect_drained(1, $sformatf("in the first STATUS read after a reset with results held, %s",
+                                  kinds[k]));
       compare_map(1, $sformatf("after a %s in the first cycle", kinds[k]));
 
       // The offered packet waits for the commit and is then decoded.
