@@ -83,7 +83,8 @@ class ajk_osd_env;
   task reset_assert();
     @(negedge clk_if.clk);
     clk_if.rst_n = 0;
-    sb.flush();
+    sb.clear();
+    flush_running = 0;
     sb.active = null;
     enabled = 0;
     active = null;
@@ -210,6 +211,83 @@ class ajk_osd_env;
     check_read(AJK_OSD_REG_SOFT_COUNT, when);
     check_read(AJK_OSD_REG_RES_COUNT, when);
     check_read(AJK_OSD_REG_BYP_COUNT, when);
+  endtask
+
+  // FLUSH
+  // A flush is written with ENABLE 0, then CTRL is read until FLUSH reads 0, with the result
+  // stream read as it is. A beat taken between the write's response and a read that still saw
+  // FLUSH at 1 fails the test, because the flush certainly ran then.
+  bit flush_running;  // from the write's response until FLUSH was read as 0
+  longint unsigned flush_start;
+  longint unsigned flush_seen;  // issue cycle of the last read that saw FLUSH at 1
+
+  task start_flush(string when, output bit ok);
+    bit [1:0] resp;
+    ok = 0;
+    sb.beat_cycles.delete();
+    sb.watch_beats = 1;
+    write(AJK_OSD_REG_CTRL, 32'(1 << AJK_OSD_CTRL_FLUSH), resp, 4'hF, 0);
+    if (resp == AJK_RESP_LOST) return;
+    if (resp != 0) begin
+      fail($sformatf("FLUSH %s answered %0d", when, resp));
+      sb.watch_beats = 0;
+      return;
+    end
+    flush_start = cycle();
+    flush_seen = 0;
+    sb.flush_request = 1;
+    flush_running = 1;
+    ok = 1;
+  endtask
+
+  // Reads CTRL once during a flush; returns FLUSH.
+  task poll_flush(string when, output bit running);
+    bit [1:0] resp;
+    bit [31:0] data;
+    longint unsigned issued = cycle();
+    axil.read(AJK_OSD_REG_CTRL, data, resp);
+    running = 0;
+    if (resp == AJK_RESP_LOST) return;
+    if (resp != 0 || data[31:2] != 0 || data[AJK_OSD_CTRL_ENABLE])
+      fail($sformatf("CTRL reads 0x%08x resp %0d during the flush %s", data, resp, when));
+    running = data[AJK_OSD_CTRL_FLUSH];
+    if (running) flush_seen = issued;
+  endtask
+
+  task finish_flush(string when, int max_cycles = 50_000);
+    bit running;
+    do begin
+      poll_flush(when, running);
+      if (!clk_if.rst_n) return;
+    end while (running && cycle() - flush_start < max_cycles);
+    sb.watch_beats = 0;
+    flush_running = 0;
+    if (running) fail($sformatf("the flush %s did not end in %0d cycles", when, max_cycles));
+    foreach (sb.beat_cycles[n]) begin
+      if (sb.beat_cycles[n] >= flush_start && sb.beat_cycles[n] <= flush_seen) begin
+        fail($sformatf(
+             "a beat was taken at cycle %0d while the flush %s ran (%0d to at least %0d)",
+             sb.beat_cycles[n],
+             when,
+             flush_start,
+             flush_seen
+             ));
+        break;
+      end
+    end
+    $display("[%0d] flush %s ended, FLUSH seen at 1 up to cycle %0d", cycle(), when, flush_seen);
+  endtask
+
+  task flush(string when, int max_cycles = 50_000);
+    bit ok;
+    start_flush(when, ok);
+    if (ok) finish_flush(when, max_cycles);
+  endtask
+
+  // The drain of a block alone: ENABLE cleared, a flush, and the results read until it ends.
+  task drain_alone(string when);
+    if (enabled) set_enable(0, 0);
+    flush(when);
   endtask
 
   // Polls STATUS until IDLE, and fails after max_cycles.

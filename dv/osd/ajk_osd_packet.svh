@@ -11,6 +11,7 @@ class ajk_osd_packet extends ajk_job;
   int llr[AJK_OSD_MAX_COLS];  // soft values, -2048 to 2047
   bit sent;  // the driver is finished with it, taken or lost to reset
   bit taken;  // its tlast beat was accepted
+  bit closed_short;  // partly received when a flush closed it
   ajk_osd_packet after;  // a record starts only once this packet is sent
 
   // A syndrome packet: packet_error and extra_beats as in the decoder's job.
@@ -46,6 +47,7 @@ class ajk_osd_packet extends ajk_job;
   // Length error as the block must see it, from the beats sent and the committed geometry.
   function int length_error(ajk_osd_config active);
     int want = (stream == AJK_OSD_SYND) ? active.synd_beats() : active.soft_beats();
+    if (closed_short) return AJK_OSD_PKT_SHORT;
     if (data.size() < want) return AJK_OSD_PKT_SHORT;
     if (data.size() > want) return AJK_OSD_PKT_LONG;
     return AJK_OSD_PKT_OK;

@@ -42,10 +42,18 @@ class ajk_osd_scoreboard;
   bit enable_off;  // ENABLE is certainly 0
   bit synd_in_packet;
   bit soft_in_packet;
+  bit [7:0] synd_first_tag;  // tuser of the first beat of the packet in progress
+  bit [7:0] soft_first_tag;
   bit synd_first_taken;  // first beats taken at the last edge
   bit soft_first_taken;
   bit synd_was_in;  // a packet was partly received before the last edge
   bit soft_was_in;
+
+  // flush
+  bit flush_request;  // applied after the beats of the current cycle
+  bit watch_beats;
+  longint unsigned beat_cycles[$];  // cycles of the beats taken while watched
+  ajk_osd_config unconfigured;  // geometry 0, for results before any commit
 
   int errors;
   int max_reports;
@@ -67,7 +75,7 @@ class ajk_osd_scoreboard;
   endfunction
 
   // Reset drops every packet, record and result in the block, and the counters.
-  function void flush();
+  function void clear();
     fifo.delete();
     records.delete();
     arrived_synd.delete();
@@ -85,6 +93,9 @@ class ajk_osd_scoreboard;
     synd_first_taken = 0;
     soft_first_taken = 0;
     enable_off = 1;
+    flush_request = 0;
+    watch_beats = 0;
+    beat_cycles.delete();
   endfunction
 
   function bit drained();
@@ -133,6 +144,10 @@ class ajk_osd_scoreboard;
       soft_was_in = soft_in_packet;
       synd_first_taken = synd_if.tvalid && synd_if.tready && !synd_in_packet;
       soft_first_taken = soft_if.tvalid && soft_if.tready && !soft_in_packet;
+      if (synd_first_taken) synd_first_tag = synd_if.tuser;
+      if (soft_first_taken) soft_first_tag = soft_if.tuser;
+      if (watch_beats && synd_if.tvalid && synd_if.tready) beat_cycles.push_back(clk_if.cycle);
+      if (watch_beats && soft_if.tvalid && soft_if.tready) beat_cycles.push_back(clk_if.cycle);
       if (synd_if.tvalid && synd_if.tready) synd_in_packet = !synd_if.tlast;
       if (soft_if.tvalid && soft_if.tready) soft_in_packet = !soft_if.tlast;
       @(negedge clk_if.clk);
@@ -140,6 +155,7 @@ class ajk_osd_scoreboard;
       first_beat_rules();
       while (arrived_synd.size() != 0) fifo.push_back(arrived_synd.pop_front());
       while (arrived_soft.size() != 0) records.push_back(arrived_soft.pop_front());
+      if (flush_request) apply_flush();
       decide();
     end
   endtask
@@ -162,17 +178,83 @@ class ajk_osd_scoreboard;
              ));
     end
     if (soft_first_taken) begin
-      if (enable_off && synd_before + int'(synd_was_in) - soft_before + unpaired_soft <= 0)
-        fail("a soft record that opens a new job was started while ENABLE was 0");
       if (records.size() >= AJK_OSD_BANKS)
         fail($sformatf(
              "a soft record was started with %0d undecided records in the banks", records.size()));
     end
   endfunction
 
+  // FLUSH
+  // A packet or record partly received is closed as short with the tag of its first beat and
+  // counted. Pairing then runs as usual, and what is left is retired: packets oldest first, then
+  // records in arrival order.
+  local function ajk_osd_packet closed_packet(ajk_osd_stream_e stream, bit [7:0] tag);
+    ajk_osd_packet p = new(configured(), tag, '0);
+    p.stream = stream;
+    p.closed_short = 1;
+    p.taken = 1;
+    p.last_beat_cycle = clk_if.cycle;
+    return p;
+  endfunction
+
+  local function void apply_flush();
+    int closed = int'(synd_in_packet) + int'(soft_in_packet);
+    int packets;
+    int lone_records;
+    flush_request = 0;
+    if (synd_in_packet) begin
+      fifo.push_back(closed_packet(AJK_OSD_SYND, synd_first_tag));
+      synd_taken++;
+      synd_in_packet = 0;
+    end
+    if (soft_in_packet) begin
+      records.push_back(closed_packet(AJK_OSD_SOFT, soft_first_tag));
+      soft_taken++;
+      soft_in_packet = 0;
+    end
+    pair();
+    packets = fifo.size();
+    lone_records = records.size();
+    while (fifo.size() != 0) begin
+      ajk_osd_packet packet = fifo.pop_front();
+      synd_removed++;
+      unpaired_synd++;
+      add_error(packet.tag, AJK_OSD_JOB_UNPAIRED_SYND, packet, null);
+    end
+    retire_records();
+    $display("[%0d] flush retires %0d packets and %0d records, %0d closed short", clk_if.cycle,
+             packets, lone_records, closed);
+  endfunction
+
+  // Built only when needed, because every new object draws from the random state of the test.
+  function ajk_osd_config configured();
+    if (active != null) return active;
+    if (unconfigured == null) begin
+      ajk_code none = new("no configuration");
+      none.set_geometry(0, 0, 0, 0);
+      unconfigured = new(none, 0, 0, 1);
+    end
+    return unconfigured;
+  endfunction
+
   // PAIRING
+  // While ENABLE is 0 a complete record also meets an empty FIFO, unless a syndrome packet is
+  // partly received, and is retired at once.
   local function void decide();
     if (defer_pairing) return;
+    pair();
+    if (enable_off && fifo.size() == 0 && !synd_in_packet) retire_records();
+  endfunction
+
+  local function void retire_records();
+    while (records.size() != 0) begin
+      ajk_osd_packet record = records.pop_front();
+      unpaired_soft++;
+      add_error(record.tag, AJK_OSD_JOB_UNPAIRED_SOFT, null, record);
+    end
+  endfunction
+
+  local function void pair();
     while (records.size() != 0 && fifo.size() != 0) begin
       ajk_osd_packet record = records[0];
       int match = -1;
@@ -205,11 +287,11 @@ class ajk_osd_scoreboard;
 
   local function void add_error(bit [7:0] tag, int error, ajk_osd_packet synd,
                                 ajk_osd_packet record);
-    ajk_osd_expect e = new(active, tag, error);
+    ajk_osd_expect e = new(configured(), tag, error);
     e.synd   = synd;
     e.record = record;
     e.beats.push_back(64'(tag) | (64'(error) << AJK_OSD_RES_ERR_LSB));
-    for (int b = 0; b < active.corr_beats(); b++) e.beats.push_back('0);
+    for (int b = 0; b < e.cfg.corr_beats(); b++) e.beats.push_back('0);
     if (synd != null) e.inputs_cycle = synd.last_beat_cycle;
     if (record != null && record.last_beat_cycle > e.inputs_cycle)
       e.inputs_cycle = record.last_beat_cycle;
@@ -217,8 +299,8 @@ class ajk_osd_scoreboard;
   endfunction
 
   local function void add_job(ajk_osd_packet synd, ajk_osd_packet record);
-    int synd_error = synd.length_error(active);
-    int soft_error = record.length_error(active);
+    int synd_error = synd.length_error(configured());
+    int soft_error = record.length_error(configured());
     ajk_osd_expect e;
     if (synd_error != AJK_OSD_PKT_OK) begin
       add_error(synd.tag,

@@ -30,6 +30,7 @@ package ajk_osd_tb_pkg;
   `include "ajk_osd_tests_flow.svh"
   `include "ajk_osd_tests_perf.svh"
   `include "ajk_osd_tests_corner.svh"
+  `include "ajk_osd_tests_flush.svh"
 
   function automatic ajk_osd_test ajk_osd_make_test(string name, ajk_osd_env env);
     case (name)
@@ -143,6 +144,46 @@ package ajk_osd_tb_pkg;
       end
       "enable_orphan_packet": begin
         ajk_osd_test_enable_orphan_packet test = new(env);
+        return test;
+      end
+      "flush_lone_packet": begin
+        ajk_osd_test_flush_lone_packet test = new(env);
+        return test;
+      end
+      "flush_lone_record": begin
+        ajk_osd_test_flush_lone_record test = new(env);
+        return test;
+      end
+      "flush_partial_packet": begin
+        ajk_osd_test_flush_partial_packet test = new(env);
+        return test;
+      end
+      "flush_partial_record": begin
+        ajk_osd_test_flush_partial_record test = new(env);
+        return test;
+      end
+      "flush_backpressure": begin
+        ajk_osd_test_flush_backpressure test = new(env);
+        return test;
+      end
+      "flush_refused": begin
+        ajk_osd_test_flush_refused test = new(env);
+        return test;
+      end
+      "flush_reset": begin
+        ajk_osd_test_flush_reset test = new(env);
+        return test;
+      end
+      "disabled_record_retired": begin
+        ajk_osd_test_disabled_record_retired test = new(env);
+        return test;
+      end
+      "flush_stale_record": begin
+        ajk_osd_test_flush_stale_record test = new(env);
+        return test;
+      end
+      "random_traffic_flush": begin
+        ajk_osd_test_random_traffic test = new(env, "random_traffic_flush", 1);
         return test;
       end
       default: return null;

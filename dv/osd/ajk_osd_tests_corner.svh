@@ -102,10 +102,11 @@ class ajk_osd_test_busy_paired_job extends ajk_osd_test;
   endtask
 endclass
 
-// A packet whose record was lost waits in the FIFO when ENABLE is cleared. Behind a decoder
-// the next job's record follows its packet, which the decoder has taken through the
-// broadcaster. Clearing ENABLE must still drain the block: the first packet is retired, the
-// next job runs and the block becomes idle.
+// A packet whose record was lost waits in the FIFO when ENABLE is cleared, and the next job is
+// offered. Its packet would open a new job and is refused, and its record, which ENABLE never
+// gates, finds no packet of its tag and is retired. The drain of a block alone then flushes the
+// lost record's packet while the next packet stays offered. Once enabled again the block takes
+// that packet, which decodes with its record sent again.
 class ajk_osd_test_enable_orphan_packet extends ajk_osd_test;
   function new(ajk_osd_env env);
     super.new("enable_orphan_packet", env);
@@ -116,44 +117,57 @@ class ajk_osd_test_enable_orphan_packet extends ajk_osd_test;
     ajk_osd_config cfg = full_search(code);
     ajk_osd_packet synds[$];
     ajk_osd_packet softs[$];
-    bit stuck;
+    ajk_osd_packet again;
+    int first;
     env.program_ok(cfg);
     add_random_job(cfg, 40_000, synds, softs);
     void'(softs.pop_back());
     add_random_job(cfg, 40_000, synds, softs);
     softs[0].after = null;
+    first = env.sb.finished.size();
     env.send_packet(synds[0]);
     env.wait_cycles(50);
     env.set_enable(0, 0);
     expect_status_bits(0, 0, 0, "with a packet held whose record was lost and ENABLE clear");
 
-    // NEXT JOB, RECORD SENT WHETHER OR NOT ITS PACKET IS TAKEN
+    // NEXT JOB, RECORD SENT WHILE ITS PACKET IS REFUSED
     fork
-      begin
-        fork
-          env.send_packet(synds[1]);
-          begin
-            env.wait_cycles(200);
-            env.send_packet(softs[0]);
-          end
-        join_none
-        env.wait_cycles(3_000);
-        stuck = !synds[1].taken || !env.sb.drained();
-        // Nothing but a reset ends a refusal; it keeps the rest of the suite meaningful.
-        if (stuck) env.reset_assert();
-        disable fork;
-      end
-    join
-    env.recover();
-    if (stuck) begin
-      env.reset_release();
-      fail("ENABLE cleared with a packet whose record was lost: the next job's packet was refused and the block never drained");
-      return;
+      env.send_packet(synds[1]);
+    join_none
+    env.wait_cycles(200);
+    env.send_packet(softs[0]);
+    while (!env.sb.drained()) env.wait_cycles(1);
+    env.wait_cycles(200);
+    if (synds[1].first_beat_cycle != 0)
+      fail("the next job's packet was taken with ENABLE clear and no record waiting for it");
+    if (results_with_error(first, AJK_OSD_JOB_UNPAIRED_SOFT) != 1)
+      fail("the next job's record was not retired while its packet was refused");
+    expect_status_bits(0, 0, 0, "with the lost record's packet still held");
+
+    // DRAIN
+    env.flush("with a packet whose record was lost");
+    while (!env.sb.drained()) env.wait_cycles(1);
+    env.wait_idle("after the flush");
+    if (results_with_error(first, AJK_OSD_JOB_UNPAIRED_SYND) != 1)
+      fail("the packet whose record was lost was not retired by the flush");
+    if (env.sb.finished.size() - first != 2 ||
+        env.sb.finished[first].tag != softs[0].tag || env.sb.finished[first+1].tag != synds[0].tag)
+      fail("the retired record and the flushed packet did not leave in that order");
+    env.wait_cycles(200);
+    if (synds[1].first_beat_cycle != 0) fail("the next job's packet was taken by the flush");
+    env.check_counters("after the drain");
+
+    // RE-ENABLE
+    env.program_ok(cfg, 0);
+    while (!synds[1].sent) env.wait_cycles(1);
+    begin
+      int values[$];
+      for (int q = 0; q < cfg.columns(); q++) values.push_back(softs[0].llr[q]);
+      again = env.soft_record(cfg, values, softs[0].tag);
     end
-    env.wait_idle("after the packet whose record was lost was retired");
-    if (results_with_error(0, AJK_OSD_JOB_UNPAIRED_SYND) != 1)
-      fail("the packet whose record was lost was not retired");
-    env.program_ok(cfg);
+    env.send_packet(again);
+    env.wait_drained();
+    if (decoded_since(first) != 1) fail("the next job did not decode after the re-enable");
     synds.delete();
     softs.delete();
     for (int n = 0; n < 2; n++) add_random_job(cfg, 40_000, synds, softs);

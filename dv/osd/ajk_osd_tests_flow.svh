@@ -481,9 +481,9 @@ class ajk_osd_test_enable_between_packets extends ajk_osd_test;
   endtask
 endclass
 
-// A record whose syndrome packet was lost waits in a bank; ENABLE is then cleared. The next
-// syndrome packet does not open a new job, so it is taken, the record is retired and the block
-// drains.
+// A record whose syndrome packet was lost waits in a bank while enabled. Once ENABLE is cleared
+// it meets the empty FIFO and is retired at once, the block is idle, and the next job's packet
+// waits for ENABLE.
 class ajk_osd_test_enable_orphan_record extends ajk_osd_test;
   function new(ajk_osd_env env);
     super.new("enable_orphan_record", env);
@@ -494,7 +494,6 @@ class ajk_osd_test_enable_orphan_record extends ajk_osd_test;
     ajk_osd_config cfg = full_search(code);
     ajk_osd_packet synds[$];
     ajk_osd_packet softs[$];
-    bit refused;
     env.program_ok(cfg);
     add_random_job(cfg, 40_000, synds, softs);
     void'(synds.pop_back());
@@ -502,31 +501,21 @@ class ajk_osd_test_enable_orphan_record extends ajk_osd_test;
     add_random_job(cfg, 40_000, synds, softs);
     env.send_packet(softs[0]);
     env.wait_cycles(50);
+    expect_status_bits(1, 0, 0, "with a lone record held while enabled");
     env.set_enable(0, 0);
-    expect_status_bits(0, 0, 0, "with a lone record held and ENABLE clear");
-    fork
-      begin
-        fork
-          env.send_streams(synds, '{softs[1]});
-        join_none
-        env.wait_cycles(3_000);
-        refused = !synds[0].taken;
-        // Nothing but a reset ends a refusal; it keeps the rest of the test meaningful.
-        if (refused) env.reset_assert();
-        else env.wait_drained(20_000);
-        disable fork;
-      end
-    join
-    env.recover();
-    if (refused) env.reset_release();
-    if (refused) begin
-      fail("the syndrome packet that the held record waits for was refused");
-      return;
-    end
-    env.wait_idle("after the lone record was retired");
+    while (!env.sb.drained()) env.wait_cycles(1);
+    env.wait_idle("after ENABLE was cleared with a lone record");
     if (results_with_error(0, AJK_OSD_JOB_UNPAIRED_SOFT) != 1)
-      fail("the lone record was not retired");
-    env.program_ok(cfg);
+      fail("the lone record was not retired when ENABLE was cleared");
+    fork
+      env.send_streams(synds, '{softs[1]});
+    join_none
+    env.wait_cycles(500);
+    if (synds[0].first_beat_cycle != 0)
+      fail("the next syndrome packet was taken with ENABLE clear and no record held");
+    expect_status_bits(0, 1, 0, "with the next job offered while disabled");
+    env.program_ok(cfg, 0);
+    env.wait_drained();
     synds.delete();
     softs.delete();
     for (int n = 0; n < 2; n++) add_random_job(cfg, 40_000, synds, softs);
@@ -688,8 +677,11 @@ class ajk_osd_test_reset_mid_job extends ajk_osd_test;
         if (streams) env.send_packet(synds[0], -1, 1);
         if (streams) env.send_packet(softs[0], -1, 1);
       join_none
+      // A record is taken while disabled, which ends the idle state that a CFG write needs, so
+      // beside the streams the write goes to CTRL, whose answer does not depend on it.
       fork
-        if (write) env.write(AJK_OSD_REG_COST_BASE + 12'h8, cost, wresp);
+        if (write && !streams) env.write(AJK_OSD_REG_COST_BASE + 12'h8, cost, wresp);
+        if (write && streams) env.write(AJK_OSD_REG_CTRL, 32'h0, wresp);
         if (commit) env.write(AJK_OSD_REG_CTRL, 32'h1, wresp);
         if (read) env.read(AJK_OSD_REG_ID, data, resp);
         offered_in_first_cycle(write || commit, read, streams, streams);
@@ -697,18 +689,33 @@ class ajk_osd_test_reset_mid_job extends ajk_osd_test;
       env.wait_cycles(100);
       if (read && (resp != 0 || data != ajk_osd_dpi_reg_read(32'(AJK_OSD_REG_ID), 1)))
         fail($sformatf("ID read in the first cycle after reset: 0x%08x resp %0d", data, resp));
-      if (streams && (synds[0].first_beat_cycle != 0 || softs[0].first_beat_cycle != 0))
-        fail("a beat was taken with ENABLE at 0 after reset");
+      if (streams && synds[0].first_beat_cycle != 0)
+        fail("a syndrome beat was taken with ENABLE at 0 after reset");
       env.axil.max_delay = 2;
       env.synd.gap_pct = 20;
       env.soft_in.gap_pct = 20;
+
+      // the record finds the block disabled with an empty FIFO and is retired at once
+      if (streams) begin
+        while (!softs[0].sent) env.wait_cycles(1);
+        while (!env.sb.drained()) env.wait_cycles(1);
+        env.wait_idle("after the record offered in the first cycle");
+        if (results_with_error(env.sb.finished.size() - 1, AJK_OSD_JOB_UNPAIRED_SOFT) != 1)
+          fail("the record offered in the first cycle after reset was not retired");
+      end
       expect_status_bits(0, 1, 0, $sformatf("after the reset during %s", kind));
       env.check_counters($sformatf("after the reset during %s", kind));
       env.check_read(AJK_OSD_REG_COST_BASE + 12'h8, "after the first-cycle accesses");
       env.check_read(AJK_OSD_REG_STATUS, "after the first-cycle accesses");
 
-      // the offered packets are taken once the block is enabled
+      // the offered packet is taken once the block is enabled, and its record is sent again
       env.program_ok(cfg, 0);
+      if (streams) begin
+        int values[$];
+        while (!synds[0].sent) env.wait_cycles(1);
+        for (int q = 0; q < cfg.columns(); q++) values.push_back(softs[0].llr[q]);
+        env.send_packet(env.soft_record(cfg, values, softs[0].tag));
+      end
       env.wait_drained();
 
       // the block decodes again
@@ -722,12 +729,51 @@ class ajk_osd_test_reset_mid_job extends ajk_osd_test;
 endclass
 
 // Random traffic: random codes and searches, packet errors, dropped and duplicated packets on
-// both inputs, gaps, backpressure, ENABLE cleared and resets in mid-traffic.
+// both inputs, gaps, backpressure, drains in mid-traffic and resets in mid-traffic. With
+// with_flush, the phases that run to their end are also drained at random points.
 class ajk_osd_test_random_traffic extends ajk_osd_test;
-  function new(ajk_osd_env env);
-    super.new("random_traffic", env);
+  bit with_flush;
+
+  function new(ajk_osd_env env, string name = "random_traffic", bit with_flush = 0);
+    super.new(name, env);
+    this.with_flush = with_flush;
     watchdog_cycles = 600_000;
   endfunction
+
+  // The sources still owe a record for a packet already taken, or are inside a packet.
+  function bit sources_busy(ajk_osd_packet synds[$], ajk_osd_packet softs[$]);
+    foreach (synds[n]) if (synds[n].first_beat_cycle != 0 && !synds[n].sent) return 1;
+    foreach (softs[n]) begin
+      if (softs[n].sent) continue;
+      if (softs[n].first_beat_cycle != 0) return 1;
+      if (softs[n].after == null || softs[n].after.sent) return 1;
+    end
+    return 0;
+  endfunction
+
+  task wait_sources(ajk_osd_packet synds[$], ajk_osd_packet softs[$], string when);
+    longint unsigned start = env.cycle();
+    while (sources_busy(synds, softs) && env.cycle() - start < 50_000) env.wait_cycles(1);
+    if (sources_busy(synds, softs)) fail($sformatf("the sources did not settle %s", when));
+  endtask
+
+  // The drain of a block alone in traffic: ENABLE cleared, the records that the sources owe for
+  // packets already taken delivered, as the decoder's DRAINED would ensure, a flush, and ENABLE
+  // set again once the block is idle. Packets refused meanwhile stay offered.
+  task drain_in_traffic(ajk_osd_packet synds[$], ajk_osd_packet softs[$], string when);
+    int waiting = 0;
+    env.set_enable(0, 0);
+    env.wait_cycles($urandom_range(200, 0));
+    wait_sources(synds, softs, when);
+    env.flush(when);
+    wait_sources(synds, softs, when);
+    while (!env.sb.drained()) env.wait_cycles(1);
+    env.wait_idle(when);
+    foreach (synds[n]) waiting += !synds[n].taken;
+    foreach (softs[n]) waiting += !softs[n].taken;
+    $display("[%0d] drained %s, %0d packets and records not yet taken", env.cycle(), when, waiting);
+    env.set_enable(1);
+  endtask
 
   function ajk_code pick_code(int phase);
     case ($urandom_range(
@@ -803,23 +849,16 @@ class ajk_osd_test_random_traffic extends ajk_osd_test;
         if ($urandom_range(2, 0) == 0) add_item(cfg, 1, synds, softs);
       end
       for (int n = 0; n < 2; n++) add_item(cfg, 0, synds, softs);
-      if (phase % 3 == 1) begin
-        // ENABLE cleared in mid-traffic: the block drains what it holds, then is enabled again
+      if (phase % 3 == 1 || (with_flush && !with_reset)) begin
+        // drained in mid-traffic, then enabled again
+        int drains = (phase % 3 == 1 && !with_flush) ? 1 : $urandom_range(2, 1);
         fork
           env.send_streams(synds, softs);
         join_none
-        env.wait_cycles($urandom_range(2_000, 100));
-        env.set_enable(0, 0);
-        while (!env.sb.drained()) env.wait_cycles(1);
-        env.wait_idle("after ENABLE was cleared in random traffic");
-        begin
-          int waiting = 0;
-          foreach (synds[n]) waiting += !synds[n].taken;
-          foreach (softs[n]) waiting += !softs[n].taken;
-          $display("[%0d] idle with ENABLE clear, %0d packets and records not yet taken",
-                   env.cycle(), waiting);
+        for (int n = 0; n < drains; n++) begin
+          env.wait_cycles($urandom_range(2_000, 100));
+          drain_in_traffic(synds, softs, $sformatf("in random traffic, phase %0d", phase));
         end
-        env.set_enable(1);
         env.wait_drained();
       end else if (!with_reset) run(synds, softs);
       else begin

@@ -119,7 +119,7 @@ class ajk_osd_test_reg_access extends ajk_osd_test;
     compare_map("after refused writes");
 
     // CTRL WHILE DISABLED
-    env.expect_write(AJK_OSD_REG_CTRL, 32'hFFFF_FFFE, 0, "with ENABLE 0 and other bits set");
+    env.expect_write(AJK_OSD_REG_CTRL, 32'hFFFF_FFFC, 0, "with ENABLE and FLUSH 0 and other bits set");
     env.check_read(AJK_OSD_REG_CTRL, "after a write of other bits");
 
     // CFG WRITES WHILE ENABLED
