@@ -10,6 +10,15 @@ SUB_JOBS     = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 
 include tools/tools.mk
 
+# CPU TIME
+# A timed command writes its user, system and wall seconds to the file named first, and
+# cpu_seconds reads them back for the run's result line.
+TIMED       = /usr/bin/time -f '%U %S %e' -o
+cpu_seconds = $$(tail -n 1 $(1) 2>/dev/null | awk '{ printf "%.0f s wall, %.0f s CPU", $$3, $$1 + $$2 }')
+# total CPU minutes of the time files under a folder
+cpu_total   = $$(find $(1) -name '*.time' -exec tail -q -n 1 {} + 2>/dev/null | \
+                awk '{ cpu += $$1 + $$2 } END { printf "%.1f CPU minutes", cpu / 60 }')
+
 RTL_F       := rtl/ajk.f
 TOP         := ajk_top
 BUILDS      := default no_cluster no_soft

@@ -45,51 +45,80 @@ dv_sim = $(SIM) -f $(RTL_F) $(DV_CHECKERS) -f $(DV_FORMAL_F) -f $(DV_TB_F) $(DV_
 
 $(DV_TEST_DIR)/%.status:
 	@mkdir -p $(@D)
-	@start=$$(date +%s); \
-	timeout $(DV_TEST_TIMEOUT) $(call dv_sim,$(call dv_test,$*),$(call dv_seed,$*),$(call dv_build,$*)) \
+	@$(TIMED) $(DV_TEST_DIR)/$*.time timeout $(DV_TEST_TIMEOUT) \
+	  $(call dv_sim,$(call dv_test,$*),$(call dv_seed,$*),$(call dv_build,$*)) $(call dv_length,$(call dv_test,$*)) \
 	  > $(DV_TEST_DIR)/$*.log 2>&1; \
 	status=$$?; \
 	if [ $$status -eq 124 ]; then echo "wall-clock limit of $(DV_TEST_TIMEOUT) s" >> $(DV_TEST_DIR)/$*.log; fi; \
 	if [ $$status -eq 0 ] && grep -q "^TEST PASSED $(call dv_test,$*)$$" $(DV_TEST_DIR)/$*.log; \
 	then echo pass > $@; else echo fail > $@; fi; \
-	echo "$* $$(cat $@) in $$(( $$(date +%s) - start )) s"
+	echo "$* $$(cat $@) in $(call cpu_seconds,$(DV_TEST_DIR)/$*.time)"
 
-.PHONY: dv-test dv-run
+# SOAK LENGTH
+# CI runs the two soak tests on their fixed seeds with fewer jobs than their full length, which
+# make soak runs on every build their rows name. A make call with DV_FULL_LENGTH=1 runs every
+# test at its full length.
+DV_CI_LENGTH_soak       := +SOAK_JOBS=500
+DV_CI_LENGTH_soak_reset := +SOAK_JOBS=300
+DV_FULL_LENGTH ?=
+dv_length = $(if $(DV_FULL_LENGTH),,$(DV_CI_LENGTH_$(1)))
+
+.PHONY: dv-test dv-runs dv-run soak
 
 test: dv-test
 
-dv-test:
+# The runs never fail the call, so that a target ordered after them runs either way. dv-test
+# judges them.
+dv-runs:
 	@rm -rf $(DV_TEST_DIR)
 	@mkdir -p $(DV_TEST_DIR)
-	@rows=$$(grep -v '^[[:space:]]*#' $(DV_TEST_LIST) | grep -c '[^[:space:]]'); \
-	if [ "$$rows" != "$(words $(DV_ROWS))" ] || [ "$$rows" = 0 ]; then \
-	  echo "$(DV_TEST_LIST): $(words $(DV_ROWS)) of $$rows rows parsed"; exit 1; fi
-	@bad="$(filter-out $(addsuffix /%,$(DV_BUILDS) $(DV_ENGINE_BUILDS)),$(DV_RUNS))"; \
-	if [ -n "$$bad" ]; then echo "$(DV_TEST_LIST): unknown build in $$bad"; exit 1; fi
 	@$(MAKE) --no-print-directory -k $(SUB_JOBS) \
 	  $(addprefix $(DV_TEST_DIR)/,$(addsuffix .status,$(DV_RUNS))) || true
-	@passed=0; failed=0; known=0; \
-	for run in $(foreach r,$(DV_RUNS),$(r):$(DV_KNOWN_$(notdir $(r)))); do \
-	  name=$${run%%:*}; flag=$${run##*:}; \
-	  status=$$(cat $(DV_TEST_DIR)/$$name.status 2>/dev/null || echo fail); \
-	  key=$${name#*/}; test=$${key%%.*}; seedname=$${key#*.}; \
-	  if [ "$$status" = pass ]; then passed=$$((passed + 1)); \
-	    if [ "$$flag" = known ]; then echo "known issue passes: $$name"; fi; \
-	  elif [ "$$flag" = known ]; then known=$$((known + 1)); \
-	    reason=$$(awk -v t=$$test -v s=$$seedname '$$1 == t && $$2 == s { $$1 = $$2 = $$3 = $$4 = $$5 = ""; sub(/^ +/, ""); print }' $(DV_TEST_LIST)); \
-	    echo "KNOWN ISSUE $$name: $$reason ($(DV_TEST_DIR)/$$name.log)"; \
-	  else failed=$$((failed + 1)); echo "FAILED $$name ($(DV_TEST_DIR)/$$name.log)"; fi; \
-	done; \
-	echo "$$known known issues failed"; \
-	echo "$$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+
+dv-test: dv-runs
+	@$(call dv_summary,$(DV_TEST_DIR),$(DV_RUNS))
+
+# Full-length soak runs, outside CI
+DV_SOAK_DIR  := $(BUILD)/soak
+DV_SOAK_RUNS := $(filter %/soak.% %/soak_reset.%,$(DV_RUNS))
+soak:
+	@rm -rf $(DV_SOAK_DIR)
+	@mkdir -p $(DV_SOAK_DIR)
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) DV_TEST_DIR=$(DV_SOAK_DIR) DV_FULL_LENGTH=1 \
+	  DV_TEST_TIMEOUT=7200 $(addprefix $(DV_SOAK_DIR)/,$(addsuffix .status,$(DV_SOAK_RUNS))) || true
+	@$(call dv_summary,$(DV_SOAK_DIR),$(DV_SOAK_RUNS))
+
+# Checks the list, then reports every run of the folder given first: a known issue that fails
+# is listed and does not fail the target.
+define dv_summary
+rows=$$(grep -v '^[[:space:]]*#' $(DV_TEST_LIST) | grep -c '[^[:space:]]'); \
+if [ "$$rows" != "$(words $(DV_ROWS))" ] || [ "$$rows" = 0 ]; then \
+  echo "$(DV_TEST_LIST): $(words $(DV_ROWS)) of $$rows rows parsed"; exit 1; fi; \
+bad="$(filter-out $(addsuffix /%,$(DV_BUILDS) $(DV_ENGINE_BUILDS)),$(DV_RUNS))"; \
+if [ -n "$$bad" ]; then echo "$(DV_TEST_LIST): unknown build in $$bad"; exit 1; fi; \
+passed=0; failed=0; known=0; \
+for run in $(foreach r,$(2),$(r):$(DV_KNOWN_$(notdir $(r)))); do \
+  name=$${run%%:*}; flag=$${run##*:}; \
+  status=$$(cat $(1)/$$name.status 2>/dev/null || echo fail); \
+  key=$${name#*/}; test=$${key%%.*}; seedname=$${key#*.}; \
+  if [ "$$status" = pass ]; then passed=$$((passed + 1)); \
+    if [ "$$flag" = known ]; then echo "known issue passes: $$name"; fi; \
+  elif [ "$$flag" = known ]; then known=$$((known + 1)); \
+    reason=$$(awk -v t=$$test -v s=$$seedname '$$1 == t && $$2 == s { $$1 = $$2 = $$3 = $$4 = $$5 = ""; sub(/^ +/, ""); print }' $(DV_TEST_LIST)); \
+    echo "KNOWN ISSUE $$name: $$reason ($(1)/$$name.log)"; \
+  else failed=$$((failed + 1)); echo "FAILED $$name ($(1)/$$name.log)"; fi; \
+done; \
+echo "$$known known issues failed"; \
+echo "$$passed passed, $$failed failed in $(call cpu_total,$(1))"; \
+[ $$failed -eq 0 ]
+endef
 
 # One test by hand: make dv-run TEST=reg_access SEED=1 DV_BUILD=default
 DV_BUILD ?= default
 SEED     ?= 1
 dv-run:
 	@mkdir -p $(DV_TEST_DIR)
-	set -o pipefail; $(call dv_sim,$(TEST),$(SEED),$(DV_BUILD)) 2>&1 | tee $(DV_TEST_DIR)/$(TEST).log
+	set -o pipefail; $(call dv_sim,$(TEST),$(SEED),$(DV_BUILD)) $(call dv_length,$(TEST)) 2>&1 | tee $(DV_TEST_DIR)/$(TEST).log
 
 # The same testbench in Verilator, for line and branch coverage:
 # make dv-verilate DV_BUILD=default DV_VL_FLAGS=--coverage, then run Vtb +TEST=NAME

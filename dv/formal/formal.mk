@@ -23,15 +23,16 @@ FORMAL_TIMEOUT ?= 600
 formal:
 	@rm -rf $(FORMAL_BUILD)
 	@mkdir -p $(FORMAL_BUILD)
-	@$(MAKE) --no-print-directory -f dv/formal/formal.mk BUILD=$(BUILD) -k $(SUB_JOBS) \
+	@$(MAKE) --no-print-directory -f Makefile BUILD=$(BUILD) -k $(SUB_JOBS) \
 	  $(addprefix $(FORMAL_BUILD)/,$(addsuffix .done,$(subst /,.,$(FORMAL_TASKS)))) || true
+	@echo "formal: $(call cpu_total,$(FORMAL_BUILD))"
 	@python3 $(FORMAL_DIR)/formal_summary.py $(FORMAL_BUILD) $(subst /,.,$(FORMAL_TASKS))
 
 $(FORMAL_BUILD)/%.done:
-	@cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) \
+	@cd $(FORMAL_DIR) && $(TIMED) $(FORMAL_BUILD)/$*.time timeout $(FORMAL_TIMEOUT) \
 	  sby -f $(word 1,$(subst ., ,$*)).sby -d $(FORMAL_BUILD)/$* $(word 2,$(subst ., ,$*)) \
 	  > $(FORMAL_BUILD)/$*.log 2>&1; \
-	  echo "$$?" > $@; echo "$* finished ($$(cat $@))"
+	  echo "$$?" > $@; echo "$* finished ($$(cat $@)) in $(call cpu_seconds,$(FORMAL_BUILD)/$*.time)"
 
 # One task by hand: make formal-run FORMAL_TASK=seq/prove_plain
 formal-run:
