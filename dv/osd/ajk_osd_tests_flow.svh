@@ -562,6 +562,8 @@ endclass
 // Reset in mid-job, in the middle of a packet on each input, of a result and of a commit,
 // each followed by accesses in the first cycle after reset.
 class ajk_osd_test_reset_mid_job extends ajk_osd_test;
+  process held_record;
+
   function new(ajk_osd_env env);
     super.new("reset_mid_job", env);
   endfunction
@@ -673,9 +675,14 @@ class ajk_osd_test_reset_mid_job extends ajk_osd_test;
       env.axil.max_delay = 0;
       env.synd.gap_pct = 0;
       env.soft_in.gap_pct = 0;
+      // The record stops after its first beat, so that it is never compared beside the offered
+      // packet, which ENABLE would then let in. A flush retires it below.
       fork
         if (streams) env.send_packet(synds[0], -1, 1);
-        if (streams) env.send_packet(softs[0], -1, 1);
+        if (streams) begin
+          held_record = process::self();
+          env.send_packet(softs[0], 0, 1);
+        end
       join_none
       // A record is taken while disabled, which ends the idle state that a CFG write needs, so
       // beside the streams the write goes to CTRL, whose answer does not depend on it.
@@ -695,12 +702,20 @@ class ajk_osd_test_reset_mid_job extends ajk_osd_test;
       env.synd.gap_pct = 20;
       env.soft_in.gap_pct = 20;
 
-      // the record finds the block disabled with an empty FIFO and is retired at once
+      // the record taken in the first cycle is closed by a flush and retired
       if (streams) begin
-        while (!softs[0].sent) env.wait_cycles(1);
+        bit ok;
+        int before_flush = env.sb.finished.size();
+        if (softs[0].first_beat_cycle == 0)
+          fail("the soft beat offered in the first cycle after reset was not taken");
+        env.start_flush("of the record taken after reset", ok);
+        held_record.kill();
+        env.soft_in.lock = new(1);
+        env.soft_in.idle();
+        if (ok) env.finish_flush("of the record taken after reset");
         while (!env.sb.drained()) env.wait_cycles(1);
         env.wait_idle("after the record offered in the first cycle");
-        if (results_with_error(env.sb.finished.size() - 1, AJK_OSD_JOB_UNPAIRED_SOFT) != 1)
+        if (results_with_error(before_flush, AJK_OSD_JOB_UNPAIRED_SOFT) != 1)
           fail("the record offered in the first cycle after reset was not retired");
       end
       expect_status_bits(0, 1, 0, $sformatf("after the reset during %s", kind));

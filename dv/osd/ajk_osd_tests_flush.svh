@@ -1,13 +1,16 @@
 // Flush and drain of the post-processor alone, and records taken while it is disabled.
 
-// Steps that the flush tests share. Each round ends the same way: the next job's packet and a
-// stray record are offered while the flush runs, the stray record is retired once it ends, and
-// the next job's packet is taken only after ENABLE is set again.
+// Steps that the flush tests share. Each round ends the same way: either the next job's packet
+// or a stray record is offered while the flush runs. The packet is taken only after ENABLE is
+// set again, and the record is taken once the flush ends and retired at once. Never both in
+// one round: a record being retired is a complete record in a bank, so the ENABLE rule would
+// let a packet in beside it.
 class ajk_osd_test_flush_case extends ajk_osd_test;
   ajk_osd_config cfg;
-  ajk_osd_packet next_synd;  // offered during the flush, taken after the re-enable
+  ajk_osd_packet next_synd;  // the next job, offered during the flush or after it
   ajk_osd_packet next_soft;
   ajk_osd_packet stray;  // record offered during the flush, retired after it
+  bit offer_record;
   ajk_osd_packet drop_on_flush[$];  // held packets whose sender stops once the flush starts
   process held_synd;
   process held_soft;
@@ -87,24 +90,28 @@ class ajk_osd_test_flush_case extends ajk_osd_test;
     end
   endtask
 
-  // ENABLE cleared, then a flush with the next job and a stray record offered while it runs.
-  // With held set the result stream stays held for hold_cycles of the flush, which must still
-  // run then, and is then read at ready_pct.
-  task flush_with_offers(string when, bit held, int hold_cycles = 300, int ready_pct = 70);
+  // ENABLE cleared, then a flush with the next job's packet or a stray record offered while it
+  // runs. With held set the result stream stays held for hold_cycles of the flush, which must
+  // still run then, and is then read at ready_pct.
+  task flush_with_offer(string when, bit held, bit record, int hold_cycles = 300,
+                        int ready_pct = 70);
     bit ok;
     bit running;
     ajk_osd_packet unused;
+    offer_record = record;
     if (env.enabled) env.set_enable(0, 0);
     make_job(next_synd, next_soft);
-    make_job(unused, stray);
-    stray.after = null;
+    if (offer_record) begin
+      make_job(unused, stray);
+      stray.after = null;
+    end
     env.start_flush(when, ok);
     if (!ok) return;
     foreach (drop_on_flush[n]) drop_held(drop_on_flush[n]);
     drop_on_flush.delete();
     fork
-      env.send_packet(next_synd);
-      env.send_packet(stray);
+      if (offer_record) env.send_packet(stray);
+      else env.send_packet(next_synd);
     join_none
     if (held) begin
       env.wait_cycles(hold_cycles);
@@ -118,20 +125,23 @@ class ajk_osd_test_flush_case extends ajk_osd_test;
     env.res_mon.ready_pct = 70;
   endtask
 
-  // After the flush: the stray record is retired at once, the block is idle, the next job's
-  // packet waits for ENABLE and then runs with its record.
+  // After the flush: a stray record is retired at once, the block is idle, and an offered
+  // packet waits for ENABLE. The next job then runs.
   task after_flush(string when);
-    while (!stray.sent) env.wait_cycles(1);
+    if (offer_record) begin
+      while (!stray.sent) env.wait_cycles(1);
+      want(AJK_OSD_JOB_UNPAIRED_SOFT, stray.tag);
+    end
     while (!env.sb.drained()) env.wait_cycles(1);
-    want(AJK_OSD_JOB_UNPAIRED_SOFT, stray.tag);
     env.wait_idle(when);
     env.wait_cycles(200);
-    if (next_synd.first_beat_cycle != 0)
+    if (!offer_record && next_synd.first_beat_cycle != 0)
       fail($sformatf("a syndrome packet was taken with ENABLE 0 after the flush %s", when));
     expect_status_bits(0, 1, 0, $sformatf("after the flush %s", when));
     env.check_read(AJK_OSD_REG_CTRL, $sformatf("after the flush %s", when));
     env.check_counters($sformatf("after the flush %s", when));
     env.program_ok(cfg, 0);
+    if (offer_record) env.send_packet(next_synd);
     while (!next_synd.sent) env.wait_cycles(1);
     env.send_packet(next_soft);
     env.wait_drained();
@@ -189,7 +199,7 @@ class ajk_osd_test_flush_lone_packet extends ajk_osd_test_flush_case;
       make_job(lone, lost);
       env.send_packet(lone);
       want(AJK_OSD_JOB_UNPAIRED_SYND, lone.tag);
-      flush_with_offers(when, round == 0);
+      flush_with_offer(when, round == 0, round == 1);
       after_flush(when);
       check_round(when);
     end
@@ -219,7 +229,7 @@ class ajk_osd_test_flush_lone_record extends ajk_osd_test_flush_case;
     lone.after = null;
     env.send_packet(lone);
     want(AJK_OSD_JOB_UNPAIRED_SOFT, lone.tag);
-    flush_with_offers(when, 1);
+    flush_with_offer(when, 1, 0);
     after_flush(when);
     check_round(when);
 
@@ -238,7 +248,7 @@ class ajk_osd_test_flush_lone_record extends ajk_osd_test_flush_case;
     env.wait_idle("after ENABLE was cleared with a lone record");
     if (env.sb.finished.size() != retired_before + 1)
       fail("the lone record was not retired when ENABLE was cleared");
-    flush_with_offers(when, 0);
+    flush_with_offer(when, 0, 1);
     after_flush(when);
     check_round(when);
     good_jobs(2);
@@ -274,7 +284,7 @@ class ajk_osd_test_flush_partial_packet extends ajk_osd_test_flush_case;
       env.wait_cycles(100);
       if (env.sb.finished.size() != first)
         fail($sformatf("a result left before the flush %s", when));
-      flush_with_offers(when, round == 0);
+      flush_with_offer(when, round == 0, round == 0);
       after_flush(when);
       check_round(when);
     end
@@ -318,7 +328,7 @@ class ajk_osd_test_flush_partial_record extends ajk_osd_test_flush_case;
       env.wait_cycles(100);
       if (env.sb.finished.size() != first)
         fail($sformatf("a result left before the flush %s", when));
-      flush_with_offers(when, round == 0);
+      flush_with_offer(when, round == 0, round == 1);
       after_flush(when);
       check_round(when);
     end
@@ -356,7 +366,7 @@ class ajk_osd_test_flush_backpressure extends ajk_osd_test_flush_case;
     want(AJK_OSD_JOB_UNPAIRED_SYND, lone[0].tag);
     want(AJK_OSD_JOB_SOFT_SHORT, lone[1].tag);
     want(AJK_OSD_JOB_UNPAIRED_SYND, partial.tag);
-    flush_with_offers(when, 1, 2_000, 20);
+    flush_with_offer(when, 1, 0, 2_000, 20);
     after_flush(when);
     check_round(when);
     good_jobs(2);
@@ -431,7 +441,9 @@ class ajk_osd_test_flush_refused extends ajk_osd_test_flush_case;
 endclass
 
 // Reset in the middle of a flush, then every port in the first cycle after reset: a CTRL write
-// and read, a syndrome packet that ENABLE keeps out, and a record that is taken and retired.
+// and read, a syndrome packet that ENABLE keeps out, and a record that is taken. The record is
+// held after its first beat, so that it is never compared beside the offered packet, and a
+// second flush closes it and retires it.
 class ajk_osd_test_flush_reset extends ajk_osd_test_flush_case;
   function new(ajk_osd_env env);
     super.new("flush_reset", env);
@@ -458,7 +470,7 @@ class ajk_osd_test_flush_reset extends ajk_osd_test_flush_case;
       ajk_osd_packet synd;
       ajk_osd_packet record;
       ajk_osd_packet unused;
-      ajk_osd_packet retired;
+      ajk_osd_packet first_record;
       bit [31:0] data;
       bit [1:0] resp;
       bit [1:0] wresp;
@@ -488,16 +500,20 @@ class ajk_osd_test_flush_reset extends ajk_osd_test_flush_case;
       env.res_mon.hold = 0;
 
       // FIRST CYCLE AFTER RESET
+      start_round();
       make_job(synd, record);
-      make_job(unused, retired);
-      retired.after = null;
+      make_job(unused, first_record);
+      first_record.after = null;
       env.reset_release($urandom_range(6, 1));
       env.axil.max_delay = 0;
       env.synd.gap_pct = 0;
       env.soft_in.gap_pct = 0;
       fork
         env.send_packet(synd, -1, 1);
-        env.send_packet(retired, -1, 1);
+        begin
+          held_soft = process::self();
+          env.send_packet(first_record, 0, 1);
+        end
       join_none
       fork
         env.write(AJK_OSD_REG_CTRL, 32'h0, wresp);
@@ -507,18 +523,24 @@ class ajk_osd_test_flush_reset extends ajk_osd_test_flush_case;
       env.axil.max_delay = 2;
       env.synd.gap_pct = 20;
       env.soft_in.gap_pct = 20;
+      if (wresp != 0) fail($sformatf("CTRL write in the first cycle after reset answered %0d", wresp));
       if (resp != 0 || data != 0)
         fail($sformatf("CTRL read in the first cycle after reset: 0x%08x resp %0d", data, resp));
+      while (first_record.first_beat_cycle == 0) env.wait_cycles(1);
+      env.wait_cycles(100);
+      expect_status_bits(0, 0, 0, "with a record partly received after reset");
 
-      // The record finds the block disabled and unconfigured, and is retired at once.
-      while (!retired.sent) env.wait_cycles(1);
+      // SECOND FLUSH
+      // The record finds no configuration, so its result has no correction beats.
+      when = "of the record taken after reset";
+      env.start_flush(when, ok);
+      drop_held(first_record);
+      if (ok) env.finish_flush(when);
+      want(AJK_OSD_JOB_UNPAIRED_SOFT, first_record.tag);
       while (!env.sb.drained()) env.wait_cycles(1);
-      env.wait_idle("after the reset during a flush");
+      env.wait_idle(when);
       env.wait_cycles(100);
       if (synd.first_beat_cycle != 0) fail("a syndrome packet was taken with ENABLE 0 after reset");
-      if (env.sb.finished.size() == 0 || env.sb.finished[$].tag != retired.tag ||
-          env.sb.finished[$].error != AJK_OSD_JOB_UNPAIRED_SOFT)
-        fail("the record offered in the first cycle after reset was not retired");
       expect_status_bits(0, 1, 0, "after the reset during a flush");
       env.check_read(AJK_OSD_REG_CTRL, "after the reset during a flush");
       env.check_counters("after the reset during a flush");
@@ -528,6 +550,8 @@ class ajk_osd_test_flush_reset extends ajk_osd_test_flush_case;
       while (!synd.sent) env.wait_cycles(1);
       env.send_packet(record);
       env.wait_drained();
+      want(AJK_OSD_JOB_OK, synd.tag);
+      check_round("after a reset during a flush");
       good_jobs(2);
     end
   endtask
