@@ -404,6 +404,18 @@ def one_type(types, crowded):
     return len(types) == 1 and not crowded and not types[0]["self_mirror"]
 
 
+def counting_numbers(types):
+    """W_REM and W_PAIR in sixteenths for same-row types that each cover every
+    check of one block row: 1/(2T) and 1/T, halved for a self-mirror type."""
+    count = len(types)
+    weights = []
+    for ty in types:
+        assert ty["row1"] == ty["row2"]
+        scale = 2 if ty["self_mirror"] else 1
+        weights.append((round(16 / (2 * count * scale)), round(16 / (count * scale))))
+    return weights
+
+
 def build_cases():
     cases = []
 
@@ -420,7 +432,7 @@ def build_cases():
     types = find_types(code.slots(), 12, 6)[0]
     cases.append(Case("cluster_one_type", code,
                       ["the 4-cycles form exactly one same-row cluster type, which covers every check"],
-                      types=types, weights=[(8, 16)], seed=seed))
+                      types=types, weights=counting_numbers(types), seed=seed))
 
     extremes = bivariate_bicycle("gross", 12, 6, [(3, 0), (0, 1), (0, 2)], [(0, 3), (1, 0), (2, 0)])
     extremes.definition = gross.definition
@@ -468,7 +480,7 @@ def build_cases():
                       ["two same-row types overlap. With the type of offset x, column p + x^2 of block 0 is b of "
                        "cluster p and a of cluster p + x, and it is also a remaining column of clusters of the "
                        "type of offset y"],
-                      types=types, weights=[(8, 16), (8, 16)]))
+                      types=types, weights=counting_numbers(types)))
 
     # Three and four types of one row pair, one flooding pass with three and four engines
     code = bivariate_bicycle("cluster_three_types", 12, 6, [(0, 0), (0, 1), (0, 2)], [(0, 0), (0, 2), (6, 1)])
@@ -476,7 +488,7 @@ def build_cases():
     types = find_types(code.slots(), 12, 6)[0]
     assert len(types) == 3 and not any(t["self_mirror"] for t in types)
     cases.append(Case("cluster_three_types", code, ["three same-row types, one pass with three engines"],
-                      types=types, weights=[(8, 16)] * 3))
+                      types=types, weights=counting_numbers(types)))
 
     code = bivariate_bicycle("cluster_four_types", 12, 6, [(0, 0), (0, 1), (0, 2)], [(0, 0), (0, 3), (6, 0)])
     code.add_syndrome_columns()
@@ -486,7 +498,7 @@ def build_cases():
                       ["four same-row types, one pass with four engines",
                        "types 1 to 3 have offsets of order two, so each is its own mirror and its weights are "
                        "halved"],
-                      types=types, weights=[(8, 16)] + [(4, 8)] * 3))
+                      types=types, weights=counting_numbers(types)))
 
     seed = "cluster-self-mirror"
     polys = search_two_row(seed, 12, 6, lambda t, crowded: any(x["self_mirror"] for x in t),
@@ -496,14 +508,15 @@ def build_cases():
     cases.append(Case("cluster_self_mirror", code,
                       ["the type with offset x^6 is its own mirror, so its weights are halved",
                        "the other 4-cycles are not configured as clusters"],
-                      types=types, weights=[(4, 8)], seed=seed))
+                      types=types, weights=counting_numbers(types), seed=seed))
 
     seed = "cluster-12x12-same-row"
     a, b = search_bb(seed, 12, 12, one_type)
     code = bivariate_bicycle("cluster_12x12", 12, 12, a, b)
     types = find_types(code.slots(), 12, 12)[0]
     cases.append(Case("cluster_12x12_same_row", code, ["one same-row type on a lift that folds into two words"],
-                      types=types, weights=[(8, 16)], layered=True, damping=2, seed=seed, prob=0.005))
+                      types=types, weights=counting_numbers(types), layered=True, damping=2, seed=seed,
+                      prob=0.005))
 
     seed = "cluster-cross-row"
     h1, h2 = search_product(seed, 12, 6, (1, 1), (2, 2), (3, 2),
@@ -511,7 +524,10 @@ def build_cases():
     code = lifted_product("cluster_cross_row", 12, 6, h1, h2,
                           "lifted product of H1 = %s and H2 = %s" % (matrix_text(h1), matrix_text(h2)))
     types = find_types(code.slots(), 12, 6)[0]
-    cases.append(Case("cluster_cross_row", code, ["one cross-row type between block rows 0 and 1"],
+    cases.append(Case("cluster_cross_row", code,
+                      ["one cross-row type between block rows 0 and 1",
+                       "every check plays one role, so counting each check once needs W_PAIR = 2, which the "
+                       "six-bit field cannot hold. The case keeps W_PAIR = 1"],
                       types=types, weights=[(16, 16)], layered=True, seed=seed))
 
     seed = "cluster-twelve-types"
