@@ -37,6 +37,22 @@ $(MODEL_BUILD)/accuracy: $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/accuracy.c
 model-accuracy: $(MODEL_BUILD)/accuracy
 	$< $(CASES_DIR) $(ACC_TRIALS)
 
+# Double-precision failures of the two-type code at one rate over a few weight pairs (W_REM/W_PAIR
+# in sixteenths), on the error stream of model-accuracy, and the trace of one trial that clusters
+# fail and plain BP decodes. Neither runs in CI.
+SWEEP_CASE    ?= cluster_two_types
+SWEEP_RATE    ?= 0.008
+SWEEP_WEIGHTS ?= 8/16 6/12 5/10 4/8 3/6 2/4 4/16 4/12 4/4 6/8 2/8
+TRACE_SKIP    ?= 0
+
+.PHONY: accuracy-sweep accuracy-trace
+
+accuracy-sweep: $(MODEL_BUILD)/accuracy
+	$< $(CASES_DIR) $(ACC_TRIALS) sweep $(SWEEP_CASE) $(SWEEP_RATE) $(SWEEP_WEIGHTS)
+
+accuracy-trace: $(MODEL_BUILD)/accuracy
+	$< $(CASES_DIR) $(ACC_TRIALS) trace $(SWEEP_CASE) $(SWEEP_RATE) $(TRACE_SKIP)
+
 # Regenerates the cases into a scratch folder and compares them with the committed ones.
 cases-check:
 	@mkdir -p $(BUILD)/cases
