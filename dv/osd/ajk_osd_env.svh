@@ -120,7 +120,11 @@ class ajk_osd_env;
              input bit idle = 1);
     int want;
     bit is_ctrl = (addr == AJK_OSD_REG_CTRL) && (strb == 4'hF);
+    // ENABLE reads 1 only once a commit ends, and may read 0 as soon as a write that clears it
+    // is taken.
     if (is_ctrl && data[AJK_OSD_CTRL_ENABLE]) sb.enable_off = 0;
+    if (is_ctrl && !data[AJK_OSD_CTRL_ENABLE] && !(data[AJK_OSD_CTRL_FLUSH] && enabled))
+      sb.enable_maybe_off = 1;
     want = ajk_osd_dpi_reg_write(32'(addr), data, 32'(strb), int'(idle));
     axil.write(addr, data, resp, strb);
     if (resp == AJK_RESP_LOST) return;
@@ -137,6 +141,7 @@ class ajk_osd_env;
     if (is_ctrl) begin
       enabled = ajk_osd_dpi_enabled() != 0;
       sb.enable_off = !enabled;
+      sb.enable_maybe_off = !enabled;
     end
   endtask
 

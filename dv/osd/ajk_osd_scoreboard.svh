@@ -40,6 +40,7 @@ class ajk_osd_scoreboard;
 
   // flow control
   bit enable_off;  // ENABLE is certainly 0
+  bit enable_maybe_off;  // or a write that clears it is in flight
   bit synd_in_packet;
   bit soft_in_packet;
   bit [7:0] synd_first_tag;  // tuser of the first beat of the packet in progress
@@ -67,6 +68,7 @@ class ajk_osd_scoreboard;
     this.max_cols = max_cols;
     max_reports = 20;
     enable_off = 1;
+    enable_maybe_off = 1;
   endfunction
 
   function void fail(string text);
@@ -93,6 +95,7 @@ class ajk_osd_scoreboard;
     synd_first_taken = 0;
     soft_first_taken = 0;
     enable_off = 1;
+    enable_maybe_off = 1;
     flush_request = 0;
     watch_beats = 0;
     beat_cycles.delete();
@@ -239,11 +242,12 @@ class ajk_osd_scoreboard;
 
   // PAIRING
   // While ENABLE is 0 a complete record also meets an empty FIFO, unless a syndrome packet is
-  // partly received, and is retired at once.
+  // partly received, and is retired at once. The block may clear ENABLE as soon as it takes the
+  // write, so this rule starts when the write is issued.
   local function void decide();
     if (defer_pairing) return;
     pair();
-    if (enable_off && fifo.size() == 0 && !synd_in_packet) retire_records();
+    if (enable_maybe_off && fifo.size() == 0 && !synd_in_packet) retire_records();
   endfunction
 
   local function void retire_records();

@@ -866,12 +866,12 @@ class ajk_osd_test_random_traffic extends ajk_osd_test;
       for (int n = 0; n < 2; n++) add_item(cfg, 0, synds, softs);
       if (phase % 3 == 1 || (with_flush && !with_reset)) begin
         // drained in mid-traffic, then enabled again
-        int drains = (phase % 3 == 1 && !with_flush) ? 1 : $urandom_range(2, 1);
+        int drains = (phase % 3 == 1 && !with_flush) ? 1 : $urandom_range(3, 1);
         fork
           env.send_streams(synds, softs);
         join_none
         for (int n = 0; n < drains; n++) begin
-          env.wait_cycles($urandom_range(2_000, 100));
+          env.wait_cycles(with_flush ? $urandom_range(600, 20) : $urandom_range(2_000, 100));
           drain_in_traffic(synds, softs, $sformatf("in random traffic, phase %0d", phase));
         end
         env.wait_drained();
