@@ -46,14 +46,8 @@ endif
 export HOLD_SLACK_MARGIN  = 10
 export SETUP_SLACK_MARGIN = 0
 
-# Share of new cells that the second hold repair may add (percent). The host
-# unit's die is sized by its pins, so its clock tree reaches the registers
-# about 250 ps after the ports, and the registers loaded from its inputs
-# through little logic need chains of hold buffers (about 40,000 in all).
+# Share of new cells that the second hold repair may add (percent).
 export AJK_HOLD_BUFFER_PERCENT = 40
-ifeq ($(DESIGN_NAME),ajk_host)
-export AJK_HOLD_BUFFER_PERCENT = 100
-endif
 
 # HOOKS
 export POST_CTS_TCL          = $(AJK_SYN_DIR)/cts_hold.tcl
