@@ -4,7 +4,8 @@ ASAP7_DIR        ?= $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB_DIR    := $(ASAP7_DIR)/lib/NLDM
 SYNTH_VTS        ?= RVT LVT SLVT
 SYNTH_TOP        ?= ajk_top
-SYNTH_FILE_LIST  ?= rtl/ajk.f
+# the post-processor's units have a file list of their own
+SYNTH_FILE_LIST  ?= $(if $(filter ajk_osd_%,$(SYNTH_TOP)),rtl/ajk_osd.f,rtl/ajk.f)
 SYNTH_SDC        ?= syn/ajk.sdc
 SYNTH_DIR        ?= $(BUILD)/synth/$(SYNTH_TOP)
 SYNTH_THREADS    ?= $(JOBS)
