@@ -119,6 +119,11 @@ every test. A test runs on every build its row names.
    * - a packet partly received at reset is lost
      - ``reset_aimed``, ``reset_traffic``, ``stress``
      - ``cg_stream.cp_event.reset_mid_packet``
+   * - ``STATUS.DRAINED`` is 0 while a result or a soft record waits or is
+       partly sent, 1 after, and 1 in the first read after reset
+     - ``drained_status``, ``output_backpressure``, ``reg_access``,
+       ``reset_in_commit``, ``reset_first_cycle``, the chained test
+     - none
    * - register map, reset values, unused bits
      - ``reg_access``
      - none
@@ -508,7 +513,18 @@ Three more benches cover what the ports show least:
   broadcaster in the testbench. Every decoder result is checked against the
   decoder's model and every post-processor result against the
   post-processor's model fed the decoder model's soft record. It resets each
-  block alone in mid-traffic and fills the post-processor's FIFO.
+  block alone in mid-traffic and fills the post-processor's FIFO. It then
+  drains both blocks by the interface's procedure three times: after a
+  reset of the decoder alone in the middle of a soft record, after a reset
+  of the post-processor alone followed by its configuration and enable, and
+  with the FIFO full and the result stream held while the decoder has taken
+  the first beat of a packet that the post-processor has not. Each drain
+  checks the decoder's ``DRAINED`` and the post-processor's ``FLUSH``, and
+  is followed by good jobs, the first with a tag that was in flight before,
+  which must decode bit-exact. After the reset of the post-processor alone,
+  a configuration write that it refuses while a record comes in or a packet
+  waits is repeated, and the lengths of what it takes before its commit are
+  judged against the reset configuration (0 rows and columns).
 - Bound checkers (``rtl/checkers/ajk_osd_*``) assert the handshakes, the
   FIFO, the order banks' issue, the chain's echelon invariant and zero exit
   (the syndrome excluded), one result per syndrome packet in order, and
@@ -559,6 +575,10 @@ Three more benches cover what the ports show least:
        a commit, with accesses in the first cycle after it; a reset of each
        block alone behind the decoder
      - ``reset_mid_job``, ``random_traffic``, the chained test
+   * - the drain procedure behind the decoder after a reset of either block
+       alone and with the FIFO full and the result stream held, then jobs
+       of reused tags
+     - the chained test
    * - latency, sustained interval and bypass against the interface's
        budgets, the latency at 144 × 288
      - ``latency``, ``interval``, ``bypass_latency``, ``latency_max``

@@ -361,6 +361,16 @@ module tb_chain;
     bus.rready  = 1'b0;
   endfunction
 
+  // POST-PROCESSOR STATE SEEN BY SOFTWARE
+  bit              osd_disabled = 1;  // ENABLE of the post-processor is not known to be 1
+  int              osd_corr_beats = 0;  // correction beats of its committed configuration
+  int              osd_synd_beats = 0;  // syndrome beats of a packet, by the same
+  int              osd_soft_beats = 0;  // record beats, by the same
+  longint unsigned last_osd_soft_cycle = 0;  // last record beat it took
+  int              osd_refused_writes = 0;
+  bit       [63:0] link_osd_beats[$];
+  bit       [ 7:0] link_osd_tag;
+
   // CHECK COUNTS
   int checks_passed = 0;
   int checks_failed = 0;
@@ -425,16 +435,20 @@ module tb_chain;
       data.push_back(32'(osd_cost[c]));
     end
     ajk_osd_dpi_reset(MAX_ROWS, MAX_COLS, MAX_SINGLES, MAX_LAMBDA);
+    addr.push_back(AJK_OSD_REG_CTRL);
+    data.push_back(32'h1);
     foreach (addr[n]) begin
-      axil_write(osd_axil, addr[n], data[n], resp);
+      osd_write_retried(addr[n], data[n], resp);
       model_resp = ajk_osd_dpi_reg_write(32'(addr[n]), data[n], 32'hF, 1);
       if (resp != 2'(model_resp))
         fail($sformatf("post-processor write 0x%03x answered %0d, model %0d", addr[n], resp, model_resp));
     end
-    axil_write(osd_axil, AJK_OSD_REG_CTRL, 32'h1, resp);
-    model_resp = ajk_osd_dpi_reg_write(32'(AJK_OSD_REG_CTRL), 32'h1, 32'hF, 1);
-    if (resp != 2'd0 || model_resp != 0)
-      fail($sformatf("post-processor commit answered %0d, model %0d", resp, model_resp));
+    if (resp == 2'd0) begin
+      osd_disabled = 0;
+      osd_corr_beats = corr_beats();
+      osd_synd_beats = synd_beats();
+      osd_soft_beats = soft_beats();
+    end
     if (ajk_osd_dpi_rows() != rows || ajk_osd_dpi_cols() != cols) begin
       fail($sformatf(
            "post-processor model has %0d x %0d, decoder model %0d x %0d",
@@ -453,31 +467,37 @@ module tb_chain;
   } packet_t;
 
   packet_t       src_q            [$];
+  int            src_beat = 0;  // beat of the packet on offer
+  bit            src_busy = 0;  // a packet is taken from the queue and not yet sent
   int            gap_pct = 10;
   bit      [7:0] next_tag = 8'h10;
   int            jobs_sent = 0;
 
-  // Queues jobs: a random error of the given rate gives the syndrome. One
-  // packet in about twelve is short or long.
-  function automatic void queue_jobs(int count, int ppm);
+  // Queues one job: a random error of the given rate gives the syndrome.
+  // Unless clean is set, one packet in about twelve is short or long.
+  function automatic void queue_job(bit [7:0] tag, int ppm, bit clean);
+    packet_t p;
+    int beats = synd_beats();
+    int pick = clean ? 2 : rnd_range(0, 23);
+    bit [63:0] word;
+    ajk_dpi_random_error(rnd(), ppm);
+    ajk_dpi_syndrome_of_error();
+    if (pick == 0 && beats > 1) beats = beats - 1;
+    else if (pick == 1) beats = beats + 1;
+    for (int k = 0; k < beats; k++) begin
+      word = (k < AJK_SYND_BEATS) ? ajk_dpi_get_syndrome(k) : 64'd0;
+      for (int b = 0; b < 64; b++) if (64 * k + b >= rows) word[b] = rnd() >> 31;
+      p.beats.push_back(word);
+    end
+    p.tag = tag;
+    src_q.push_back(p);
+    jobs_sent++;
+  endfunction
+
+  function automatic void queue_jobs(int count, int ppm, bit clean = 0);
     for (int n = 0; n < count; n++) begin
-      packet_t p;
-      int beats = synd_beats();
-      int pick = rnd_range(0, 23);
-      bit [63:0] word;
-      ajk_dpi_random_error(rnd(), ppm);
-      ajk_dpi_syndrome_of_error();
-      if (pick == 0 && beats > 1) beats = beats - 1;
-      else if (pick == 1) beats = beats + 1;
-      for (int k = 0; k < beats; k++) begin
-        word = (k < AJK_SYND_BEATS) ? ajk_dpi_get_syndrome(k) : 64'd0;
-        for (int b = 0; b < 64; b++) if (64 * k + b >= rows) word[b] = rnd() >> 31;
-        p.beats.push_back(word);
-      end
-      p.tag = next_tag;
+      queue_job(next_tag, ppm, clean);
       next_tag++;
-      src_q.push_back(p);
-      jobs_sent++;
     end
   endfunction
 
@@ -490,8 +510,10 @@ module tb_chain;
       @(posedge clk);
       if (src_q.size() != 0) begin
         packet_t p = src_q.pop_front();
+        src_busy = 1;
         for (int k = 0; k < p.beats.size(); k++) begin
           while (rnd_range(0, 99) < gap_pct) @(posedge clk);
+          src_beat = k;
           src.tvalid <= 1'b1;
           src.tdata  <= p.beats[k];
           src.tuser  <= (k == 0) ? p.tag : 8'(rnd());
@@ -501,6 +523,7 @@ module tb_chain;
           src.tdata  <= {rnd(), rnd()};
           src.tlast  <= 1'b0;
         end
+        src_busy = 0;
       end
     end
   end
@@ -567,6 +590,8 @@ module tb_chain;
   typedef struct {
     bit [7:0]  tag;
     int        error;
+    bit        alone;  // the block was not enabled when the record was complete
+    int        corr;  // correction beats of the committed configuration then
     bit [63:0] beats[$];
   } osd_in_t;
 
@@ -581,20 +606,22 @@ module tb_chain;
   osd_exp_t        osd_exp_q              [$];
   bit       [63:0] osd_in_beats           [$];
   bit       [ 7:0] osd_in_tag;
-  bit       [63:0] link_osd_beats         [$];
-  bit       [ 7:0] link_osd_tag;
   int              unpaired_soft_seen = 0;
   int              unpaired_synd_seen = 0;
+  int              short_record_seen = 0;
+  bit              flush_pending = 0;  // a flush was written and is not yet in the model
+  bit        [7:0] watch_tag;
+  bit              watch_decoded = 0;
   int              decoded_seen = 0;
   int              unsolved_seen = 0;
   int              bypassed_seen = 0;
 
-  function automatic osd_exp_t error_result(bit [7:0] tag, bit [2:0] code, string kind);
+  function automatic osd_exp_t error_result(bit [7:0] tag, bit [2:0] code, string kind, int corr = -1);
     osd_exp_t e;
     e.tag  = tag;
     e.kind = kind;
     e.beats.push_back(64'(tag) | (64'(code) << AJK_OSD_RES_ERR_LSB));
-    for (int k = 0; k < corr_beats(); k++) e.beats.push_back(64'd0);
+    for (int k = 0; k < ((corr < 0) ? osd_corr_beats : corr); k++) e.beats.push_back(64'd0);
     return e;
   endfunction
 
@@ -615,12 +642,19 @@ module tb_chain;
     return e;
   endfunction
 
-  // Decides the oldest record: the pairing rule of the interface
-  function automatic bit pair_next();
+  // Decides the oldest record: the pairing rule of the interface. A record
+  // that finds the FIFO empty waits for a packet while the block is enabled,
+  // and is retired at once while it is disabled, which only a result shows.
+  function automatic bit pair_next(bit on_result);
     osd_in_t record;
     int match = -1;
     if (osd_soft_q.size() == 0) return 0;
-    if (osd_synd_q.size() == 0) return 0;  // the record waits for a packet
+    if (osd_synd_q.size() == 0) begin
+      if (!(on_result && osd_soft_q[0].alone)) return 0;
+      record = osd_soft_q.pop_front();
+      osd_exp_q.push_back(error_result(record.tag, AJK_OSD_JOB_UNPAIRED_SOFT, "unpaired soft record", record.corr));
+      return 1;
+    end
     record = osd_soft_q.pop_front();
     foreach (osd_synd_q[n]) begin
       if (match < 0 && osd_synd_q[n].tag == record.tag) match = n;
@@ -648,9 +682,40 @@ module tb_chain;
     return 1;
   endfunction
 
+  // A flush closes what is partly received as short, pairs what it can and
+  // retires the rest, packets first.
+  function automatic void flush_model();
+    flush_pending = 0;
+    if (osd_in_beats.size() != 0) begin
+      osd_in_t p;
+      p.tag = osd_in_tag;
+      p.beats = osd_in_beats;
+      p.error = AJK_OSD_PKT_SHORT;
+      osd_synd_q.push_back(p);
+      osd_in_beats.delete();
+    end
+    if (link_osd_beats.size() != 0) begin
+      osd_in_t r;
+      r.tag = link_osd_tag;
+      r.beats = link_osd_beats;
+      r.error = AJK_OSD_PKT_SHORT;
+      r.corr = osd_corr_beats;
+      osd_soft_q.push_back(r);
+      link_osd_beats.delete();
+    end
+    foreach (osd_soft_q[n]) osd_soft_q[n].alone = 1;
+    while (pair_next(1)) ;
+    while (osd_synd_q.size() != 0) begin
+      osd_in_t retired = osd_synd_q.pop_front();
+      osd_exp_q.push_back(error_result(retired.tag, AJK_OSD_JOB_UNPAIRED_SYND, "unpaired syndrome packet"));
+    end
+  endfunction
+
   function automatic void osd_result(bit [63:0] beats[$], bit [7:0] users[$]);
     osd_exp_t e;
-    if (osd_exp_q.size() == 0) void'(pair_next());
+    int failed_before = checks_failed;
+    if (osd_exp_q.size() == 0) void'(pair_next(1));
+    if (osd_exp_q.size() == 0 && flush_pending) flush_model();
     if (osd_exp_q.size() == 0) begin
       fail($sformatf(
            "post-processor result 0x%02x with no record to decide (%0d records, %0d packets held)",
@@ -661,9 +726,13 @@ module tb_chain;
       return;
     end
     e = osd_exp_q.pop_front();
+    if (beats[0][AJK_OSD_RES_ERR_LSB+:3] != AJK_OSD_JOB_OK)
+      $display("post-processor result 0x%02x with error %0d at cycle %0d, expected: %s", beats[0][7:0],
+               beats[0][AJK_OSD_RES_ERR_LSB+:3], cycle, e.kind);
     case (beats[0][AJK_OSD_RES_ERR_LSB+:3])
       AJK_OSD_JOB_UNPAIRED_SOFT: unpaired_soft_seen++;
       AJK_OSD_JOB_UNPAIRED_SYND: unpaired_synd_seen++;
+      AJK_OSD_JOB_SOFT_SHORT: short_record_seen++;
       AJK_OSD_JOB_OK: begin
         if (beats[0][AJK_OSD_RES_OSD]) decoded_seen++;
         else bypassed_seen++;
@@ -672,7 +741,26 @@ module tb_chain;
       default: ;
     endcase
     compare_beats($sformatf("post-processor result (%s)", e.kind), e.tag, beats, users, e.beats);
+    if (e.tag == watch_tag && e.kind == "decoded" && checks_failed == failed_before) watch_decoded = 1;
   endfunction
+
+  // A disabled post-processor behind a running decoder is not idle while a
+  // record comes in or a packet or record waits, and refuses a configuration
+  // write then. Such a write is retried, and SLVERR is accepted only while the
+  // testbench sees the block hold a packet, a record or an undecided result,
+  // or it has taken record beats up to 32 cycles before the write began.
+  task automatic osd_write_retried(bit [11:0] addr, bit [31:0] data, output bit [1:0] resp);
+    longint unsigned first = cycle;
+    do begin
+      longint unsigned start = cycle;
+      axil_write(osd_axil, addr, data, resp);
+      if (resp != 2'd2 || osd_disabled == 0) return;
+      if (!(osd_synd_q.size() != 0 || osd_soft_q.size() != 0 || osd_exp_q.size() != 0 ||
+            osd_in_beats.size() != 0 || link_osd_beats.size() != 0 || last_osd_soft_cycle + 32 >= start))
+        return;
+      osd_refused_writes++;
+    end while (cycle - first < DRAIN_LIMIT);
+  endtask
 
   // MONITORS
   bit [63:0] dec_res_beats          [$];
@@ -745,6 +833,10 @@ module tb_chain;
       osd_res_beats.delete();
       osd_res_users.delete();
       link_osd_beats.delete();
+      osd_disabled = 1;
+      osd_corr_beats = 0;
+      osd_synd_beats = 0;
+      osd_soft_beats = 0;
     end else begin
       if (osd_synd.tvalid && osd_synd.tready) begin
         if (osd_in_beats.size() == 0) osd_in_tag = osd_synd.tuser;
@@ -753,21 +845,24 @@ module tb_chain;
           osd_in_t p;
           p.tag = osd_in_tag;
           p.beats = osd_in_beats;
-          p.error = (osd_in_beats.size() < synd_beats()) ? AJK_OSD_PKT_SHORT :
-              (osd_in_beats.size() > synd_beats()) ? AJK_OSD_PKT_LONG : AJK_OSD_PKT_OK;
+          p.error = (osd_in_beats.size() < osd_synd_beats) ? AJK_OSD_PKT_SHORT :
+              (osd_in_beats.size() > osd_synd_beats) ? AJK_OSD_PKT_LONG : AJK_OSD_PKT_OK;
           osd_synd_q.push_back(p);
           osd_in_beats.delete();
         end
       end
       if (soft_link.tvalid && soft_link.tready) begin
+        last_osd_soft_cycle = cycle;
         if (link_osd_beats.size() == 0) link_osd_tag = soft_link.tuser;
         link_osd_beats.push_back(soft_link.tdata);
         if (soft_link.tlast) begin
           osd_in_t r;
           r.tag = link_osd_tag;
           r.beats = link_osd_beats;
-          r.error = (link_osd_beats.size() < soft_beats()) ? AJK_OSD_PKT_SHORT :
-              (link_osd_beats.size() > soft_beats()) ? AJK_OSD_PKT_LONG : AJK_OSD_PKT_OK;
+          r.error = (link_osd_beats.size() < osd_soft_beats) ? AJK_OSD_PKT_SHORT :
+              (link_osd_beats.size() > osd_soft_beats) ? AJK_OSD_PKT_LONG : AJK_OSD_PKT_OK;
+          r.alone = osd_disabled;
+          r.corr  = osd_corr_beats;
           osd_soft_q.push_back(r);
           link_osd_beats.delete();
         end
@@ -794,7 +889,7 @@ module tb_chain;
   endtask
 
   function automatic bit drained();
-    return src_q.size() == 0 && !src.tvalid && dec_res_q.size() == 0 && dec_soft_q.size() == 0 &&
+    return src_q.size() == 0 && !src_busy && dec_res_q.size() == 0 && dec_soft_q.size() == 0 &&
         osd_exp_q.size() == 0 && osd_soft_q.size() == 0 && osd_synd_q.size() == 0 &&
         dec_res_beats.size() == 0 && osd_res_beats.size() == 0;
   endfunction
@@ -839,6 +934,100 @@ module tb_chain;
     else configure_decoder();
   endtask
 
+  // DRAIN PROCEDURE
+  // Reads the decoder's STATUS until DRAINED, with both result streams read.
+  // DRAINED must never read 1 while the decoder owes a result or a record.
+  task automatic wait_decoder_drained(string step);
+    bit [31:0] data;
+    longint unsigned start = cycle;
+    do begin
+      axil_read(dec_axil, AJK_REG_STATUS, data);
+      if (data[AJK_STAT_DRAINED] && (dec_res_q.size() != 0 || dec_soft_q.size() != 0))
+        fail($sformatf("%s: decoder DRAINED with %0d results and %0d records owed", step, dec_res_q.size(),
+                       dec_soft_q.size()));
+    end while (!data[AJK_STAT_DRAINED] && cycle - start < DRAIN_LIMIT);
+    if (!data[AJK_STAT_DRAINED])
+      fail($sformatf("%s: decoder not DRAINED after %0d cycles, STATUS 0x%08x, %0d results and %0d records owed",
+                     step, DRAIN_LIMIT, data, dec_res_q.size(), dec_soft_q.size()));
+    $display("%s: decoder DRAINED %0d cycles after its ENABLE was cleared", step, cycle - start);
+  endtask
+
+  // The decoder's ENABLE first, then both result streams read until DRAINED,
+  // then the post-processor's ENABLE and FLUSH, and its results read until
+  // every packet has its result. With held set, the decoder is checked to owe
+  // results before the post-processor's result stream is released.
+  task automatic drain_chain(string step, bit held);
+    bit [31:0] data;
+    bit [1:0] resp;
+    longint unsigned start;
+    int limit;
+    int results_before;
+
+    // decoder disabled
+    axil_write(dec_axil, AJK_REG_CTRL, 32'h0, resp);
+    if (resp != 2'd0) fail($sformatf("%s: decoder ENABLE cleared with response %0d", step, resp));
+    if (held) begin
+      axil_read(dec_axil, AJK_REG_STATUS, data);
+      if (data[AJK_STAT_DRAINED]) fail($sformatf("%s: decoder DRAINED with the post-processor held", step));
+    end
+    osd_res_hold = 1'b0;
+    wait_decoder_drained(step);
+
+    // post-processor disabled and flushed
+    axil_write(osd_axil, AJK_OSD_REG_CTRL, 32'h0, resp);
+    if (resp != 2'd0) fail($sformatf("%s: post-processor ENABLE cleared with response %0d", step, resp));
+    osd_disabled = 1;
+    foreach (osd_soft_q[n]) osd_soft_q[n].alone = 1;
+    results_before = unpaired_synd_seen + unpaired_soft_seen + short_record_seen;
+    flush_pending = 1;
+    start = cycle;
+    axil_write(osd_axil, AJK_OSD_REG_CTRL, 32'h1 << AJK_OSD_CTRL_FLUSH, resp);
+    if (resp != 2'd0) fail($sformatf("%s: FLUSH written with response %0d", step, resp));
+    if (flush_pending) flush_model();
+    limit = DRAIN_LIMIT;
+    do begin
+      axil_read(osd_axil, AJK_OSD_REG_CTRL, data);
+      limit -= 4;
+    end while (data[AJK_OSD_CTRL_FLUSH] && limit > 0);
+    if (data[AJK_OSD_CTRL_FLUSH]) fail($sformatf("%s: FLUSH still 1 after %0d cycles", step, DRAIN_LIMIT));
+    $display("%s: flush ended after %0d cycles with %0d results still to come", step, cycle - start,
+             osd_exp_q.size());
+    limit = DRAIN_LIMIT;
+    while ((osd_exp_q.size() != 0 || osd_res_beats.size() != 0) && limit > 0) begin
+      @(posedge clk);
+      limit--;
+    end
+
+    // both idle, every packet answered
+    axil_read(osd_axil, AJK_OSD_REG_STATUS, data);
+    if (!data[AJK_OSD_STAT_IDLE] || data[AJK_OSD_STAT_ENABLED] || data[AJK_OSD_STAT_BUSY])
+      fail($sformatf("%s: post-processor STATUS 0x%08x after the flush", step, data));
+    axil_read(dec_axil, AJK_REG_STATUS, data);
+    if (!data[AJK_STAT_IDLE] || !data[AJK_STAT_DRAINED] || data[AJK_STAT_ENABLED])
+      fail($sformatf("%s: decoder STATUS 0x%08x after the drain", step, data));
+    if (!drained())
+      fail($sformatf(
+           "%s: not drained: %0d packets to send (source busy %0d), decoder owes %0d results and %0d records, post-processor owes %0d results and holds %0d records and %0d packets, %0d and %0d result beats partly received",
+           step, src_q.size(), src_busy, dec_res_q.size(), dec_soft_q.size(), osd_exp_q.size(), osd_soft_q.size(),
+           osd_synd_q.size(), dec_res_beats.size(), osd_res_beats.size()));
+    else pass();
+    $display("%s: drained at cycle %0d, %0d error results since the flush was written", step, cycle,
+             unpaired_synd_seen + unpaired_soft_seen + short_record_seen - results_before);
+  endtask
+
+  // Both blocks configured and enabled again, then good jobs, the first of
+  // them with a tag that was in flight before the drain.
+  task automatic restart_chain(string step, bit [7:0] tag);
+    configure_decoder();
+    configure_osd();
+    watch_tag = tag;
+    watch_decoded = 0;
+    queue_job(tag, 20_000, 1);
+    queue_jobs(3, 20_000, 1);
+    wait_drained(step);
+    if (!watch_decoded) fail($sformatf("%s: the job of tag 0x%02x, in flight before, was not decoded", step, tag));
+  endtask
+
   task automatic set_osd_search(bit force_mode, int singles, int lambda);
     osd_mode   = 32'(force_mode);
     osd_search = 32'(singles) | (32'(lambda) << AJK_OSD_SEARCH_L_LSB);
@@ -850,6 +1039,7 @@ module tb_chain;
     int unsigned seed;
     bit [31:0] data;
     bit [1:0] resp;
+    bit [7:0] reused_tag;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rnd_state = 32'h6a09_e667 ^ (seed * 32'h9e37_79b9);
     if (rnd_state == 0) rnd_state = 1;
@@ -912,9 +1102,118 @@ module tb_chain;
     queue_jobs(6, 20_000);
     wait_drained("decoder reset");
 
+    // decoder reset in a soft record, then the drain
+    queue_jobs(8, 20_000, 1);
+    begin
+      int limit;
+      limit = 30_000;
+      while (!(src_q.size() == 0 && !src_busy && link_dec_beats.size() > 4 && link_osd_beats.size() > 4 &&
+               dec_soft_q.size() >= 2) && limit > 0) begin
+        @(posedge clk);
+        limit--;
+      end
+      if (limit == 0) fail("no record in flight with a job behind it for the decoder reset before the drain");
+    end
+    reused_tag = link_osd_tag;
+    $display(
+        "decoder reset in the record of tag 0x%02x at cycle %0d: decoder owes %0d records, post-processor holds %0d packets",
+        reused_tag, cycle, dec_soft_q.size(), osd_synd_q.size());
+    begin
+      int short_before;
+      int unpaired_before;
+      short_before = short_record_seen;
+      unpaired_before = unpaired_synd_seen;
+      dec_clk_if.rst_n <= 1'b0;
+      wait_cycles(rnd_range(2, 5));
+      dec_clk_if.rst_n <= 1'b1;
+      wait_cycles(2);
+      axil_read(dec_axil, AJK_REG_STATUS, data);
+      if (!data[AJK_STAT_DRAINED] || !data[AJK_STAT_IDLE] || data[AJK_STAT_ENABLED])
+        fail($sformatf("decoder STATUS 0x%08x in the first read after its reset", data));
+      drain_chain("decoder reset in a record, drain", 1'b0);
+      if (short_record_seen == short_before)
+        fail("no SOFT_SHORT result for the record that the decoder reset cut off");
+      if (unpaired_synd_seen == unpaired_before)
+        fail("no UNPAIRED_SYND result for the packets whose records the decoder reset lost");
+    end
+    restart_chain("decoder reset in a record, jobs after the drain", reused_tag);
+
+    // post-processor reset alone, then its configuration, enable and the drain
+    queue_jobs(10, 20_000);
+    begin
+      int limit;
+      limit = 30_000;
+      while (!(src_q.size() >= 2 && link_dec_beats.size() > 4 && link_osd_beats.size() > 4) && limit > 0) begin
+        @(posedge clk);
+        limit--;
+      end
+      if (limit == 0) fail("no record in flight with packets to send for the post-processor reset");
+    end
+    reused_tag = link_osd_tag;
+    $display("post-processor reset in the record of tag 0x%02x at cycle %0d", reused_tag, cycle);
+    begin
+      int unpaired_before;
+      int limit;
+      unpaired_before = unpaired_soft_seen;
+      limit = 60_000;
+      osd_clk_if.rst_n <= 1'b0;
+      wait_cycles(rnd_range(2, 5));
+      osd_clk_if.rst_n <= 1'b1;
+      wait_cycles(2);
+      configure_osd();
+      while (!(src_q.size() == 0 && !src_busy) && limit > 0) begin
+        @(posedge clk);
+        limit--;
+      end
+      if (limit == 0) fail("the syndrome source did not finish after the post-processor reset");
+      drain_chain("post-processor reset, drain", 1'b0);
+      if (unpaired_soft_seen == unpaired_before)
+        fail("no UNPAIRED_SOFT result for the records whose packets the post-processor reset lost");
+    end
+    restart_chain("post-processor reset, jobs after the drain", reused_tag);
+
+    // drain with the post-processor's FIFO full, its results held, and the
+    // first beat of a packet taken by the decoder alone
+    osd_res_hold = 1'b1;
+    queue_jobs(12, 20_000, 1);
+    begin
+      int limit;
+      int stalled;
+      limit = 40_000;
+      stalled = 0;
+      while (stalled < 50 && limit > 0) begin
+        @(posedge clk);
+        limit--;
+        if (src.tvalid && src_beat == 0 && bc_taken[DEC] && !bc_taken[OSD] && osd_synd.tvalid && !osd_synd.tready)
+          stalled++;
+        else stalled = 0;
+      end
+      if (limit == 0) fail("the decoder never held the first beat of a packet that the full post-processor refused");
+    end
+    reused_tag = src.tuser;
+    begin
+      int dropped;
+      int unpaired_before;
+      dropped = src_q.size();
+      unpaired_before = unpaired_synd_seen + unpaired_soft_seen + short_record_seen;
+      src_q.delete();
+      jobs_sent -= dropped;
+      $display(
+          "drain with the FIFO full at cycle %0d: packet 0x%02x begun by the decoder alone, post-processor holds %0d packets, %0d jobs not sent",
+          cycle, reused_tag, osd_synd_q.size(), dropped);
+      watch_tag = reused_tag;
+      watch_decoded = 0;
+      drain_chain("FIFO full and results held, drain", 1'b1);
+      if (unpaired_synd_seen + unpaired_soft_seen + short_record_seen != unpaired_before)
+        fail("error results from the drain with the FIFO full, where every packet has its record");
+      if (!watch_decoded) fail($sformatf("the packet 0x%02x begun by the decoder alone was not decoded", reused_tag));
+    end
+    restart_chain("FIFO full and results held, jobs after the drain", reused_tag);
+
     // small code, bypass allowed, K and lambda above the non-pivot count
     axil_write(dec_axil, AJK_REG_CTRL, 32'h0, resp);
     axil_write(osd_axil, AJK_OSD_REG_CTRL, 32'h0, resp);
+    osd_disabled = 1;
     axil_read(osd_axil, AJK_OSD_REG_STATUS, data);
     if (!data[AJK_OSD_STAT_IDLE]) fail("post-processor not idle after draining");
     load_code(CODE_SMALL);
