@@ -90,8 +90,14 @@ module ajk_osd_host #(
     input  wire [ 1:0] order_rec_count,
     input  wire [ 1:0] seq_rec_waiting,
 
+    // FLUSH AND INPUT STATE
+    output wire host_flush,
+    output wire host_synd_receiving,
+    output wire host_soft_receiving,
+
     // CORE AND OUTPUT UNIT
     input  wire                seq_busy,
+    input  wire                seq_job_held,
     input  wire                out_res_valid,
     input  wire [        63:0] out_res_status,
     input  wire [MAX_COLS-1:0] out_res_corr,
@@ -119,21 +125,21 @@ module ajk_osd_host #(
     wire [4:0] host_regs_lambda;
     wire [63:0] host_regs_cost;
 
-    // STATE OF THE INPUTS AND COUNTED EVENTS
-    wire host_synd_receiving;
+    // COUNTED EVENTS
     wire host_synd_packet_done;
-    wire host_soft_receiving;
     wire host_soft_record_done;
     wire host_result_sent;
     wire host_result_bypass;
 
     // IDLE
-    wire host_idle = !host_synd_receiving && (host_fifo_count == {AJK_OSD_FIFO_CNT_W{1'b0}}) &&
+    // A flush runs until the block is empty, and the block reads as idle only once it has ended.
+    wire host_empty = !host_synd_receiving && (host_fifo_count == {AJK_OSD_FIFO_CNT_W{1'b0}}) &&
         !host_soft_receiving && (order_rec_count == 2'd0) && !seq_busy;
+    wire host_idle = host_empty && !host_flush;
 
     // A job is in the core from its pairing on, while seq_busy rises only once the output
-    // unit takes its command. A held record that is not waiting is the paired one.
-    wire host_core_busy = seq_busy || (order_rec_count != seq_rec_waiting);
+    // unit takes its command.
+    wire host_core_busy = seq_busy || seq_job_held;
 
     ajk_osd_host_regs #(
         .MAX_ROWS   (MAX_ROWS),
@@ -161,6 +167,7 @@ module ajk_osd_host #(
         .s_axil_rdata          (s_axil_rdata),
         .s_axil_rresp          (s_axil_rresp),
         .host_idle             (host_idle),
+        .host_empty            (host_empty),
         .host_core_busy        (host_core_busy),
         .host_regs_commit_start(host_regs_commit_start),
         .host_commit_done      (host_commit_done),
@@ -170,6 +177,7 @@ module ajk_osd_host #(
         .host_result_sent      (host_result_sent),
         .host_result_bypass    (host_result_bypass),
         .host_regs_enable      (cfg_enable),
+        .host_regs_flush       (host_flush),
         .host_regs_lift_l      (host_regs_lift_l),
         .host_regs_lift_m      (host_regs_lift_m),
         .host_regs_block_rows  (host_regs_block_rows),
@@ -239,6 +247,7 @@ module ajk_osd_host #(
         .cfg_enable           (cfg_enable),
         .cfg_rows             (cfg_rows),
         .cfg_synd_beats       (cfg_synd_beats),
+        .host_flush           (host_flush),
         .seq_rec_waiting      (seq_rec_waiting),
         .host_fifo_count      (host_fifo_count),
         .host_fifo_tag        (host_fifo_tag),
@@ -257,12 +266,10 @@ module ajk_osd_host #(
         .s_axis_soft_tdata    (s_axis_soft_tdata),
         .s_axis_soft_tuser    (s_axis_soft_tuser),
         .s_axis_soft_tlast    (s_axis_soft_tlast),
-        .cfg_enable           (cfg_enable),
         .cfg_cols             (cfg_cols),
         .cfg_soft_beats       (cfg_soft_beats),
         .order_bank_free      (order_bank_free),
-        .host_fifo_count      (host_fifo_count),
-        .seq_rec_waiting      (seq_rec_waiting),
+        .host_flush           (host_flush),
         .host_soft_beat       (host_soft_beat),
         .host_soft_first      (host_soft_first),
         .host_soft_data       (host_soft_data),

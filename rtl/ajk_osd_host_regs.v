@@ -30,6 +30,7 @@ module ajk_osd_host_regs #(
 
     // BLOCK STATE
     input wire host_idle,
+    input wire host_empty,
     input wire host_core_busy,
 
     // COMMIT
@@ -45,6 +46,7 @@ module ajk_osd_host_regs #(
 
     // CONTROL
     output wire host_regs_enable,
+    output wire host_regs_flush,
 
     // RAW CONFIGURATION
     output wire [     3:0] host_regs_lift_l,
@@ -129,6 +131,7 @@ module ajk_osd_host_regs #(
 
     // CONFIGURATION STORAGE
     reg host_regs_enable_q;
+    reg host_regs_flush_q;
     reg [3:0] host_regs_error_q;
     reg [3:0] host_regs_lift_l_q;
     reg [3:0] host_regs_lift_m_q;
@@ -214,13 +217,18 @@ module ajk_osd_host_regs #(
     wire host_regs_wr_cfg_open = !host_regs_enable_q && host_idle;
     wire host_regs_wr_enable_rise = host_regs_wr_sel_ctrl &&
         host_regs_wr_data_q[AJK_OSD_CTRL_ENABLE] && !host_regs_enable_q;
+    wire host_regs_wr_flush = host_regs_wr_sel_ctrl && host_regs_wr_data_q[AJK_OSD_CTRL_FLUSH];
+    wire host_regs_wr_flush_bad = host_regs_wr_flush &&
+        (host_regs_wr_data_q[AJK_OSD_CTRL_ENABLE] || host_regs_enable_q);
     wire host_regs_wr_reject = !host_regs_wr_strb_full ||
         !(host_regs_wr_sel_cfg || host_regs_wr_sel_ctrl) ||
-        (host_regs_wr_sel_cfg && !host_regs_wr_cfg_open) || (host_regs_wr_enable_rise && !host_idle);
+        (host_regs_wr_sel_cfg && !host_regs_wr_cfg_open) || (host_regs_wr_enable_rise && !host_idle) ||
+        host_regs_wr_flush_bad;
     wire host_regs_wr_exec = (host_regs_wr_state_q == WR_EXEC);
     wire host_regs_wr_cfg_write = host_regs_wr_exec && !host_regs_wr_reject && host_regs_wr_sel_cfg;
     wire host_regs_wr_ctrl_write = host_regs_wr_exec && !host_regs_wr_reject && host_regs_wr_sel_ctrl;
     wire host_regs_wr_commit = host_regs_wr_ctrl_write && host_regs_wr_enable_rise;
+    wire host_regs_flush_start = host_regs_wr_ctrl_write && host_regs_wr_flush;
     wire host_regs_commit_end = (host_regs_wr_state_q == WR_COMMIT) && host_commit_done;
     wire host_regs_commit_pass = (host_commit_error == AJK_OSD_CERR_NONE);
 
@@ -279,6 +287,19 @@ module ajk_osd_host_regs #(
                 host_regs_enable_q <= host_regs_commit_pass;
                 host_regs_error_q  <= host_commit_error;
             end
+        end
+    end
+
+    // FLUSH
+    // A flush ends after the first cycle that finds the block empty, so one started
+    // on an empty block lasts one cycle.
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            host_regs_flush_q <= 1'b0;
+        end else if (host_regs_flush_start) begin
+            host_regs_flush_q <= 1'b1;
+        end else if (host_empty) begin
+            host_regs_flush_q <= 1'b0;
         end
     end
 
@@ -358,6 +379,7 @@ module ajk_osd_host_regs #(
             end
             SEL_CTRL: begin
                 host_regs_rd_data[AJK_OSD_CTRL_ENABLE] = host_regs_enable_q;
+                host_regs_rd_data[AJK_OSD_CTRL_FLUSH]  = host_regs_flush_q;
             end
             SEL_STATUS: begin
                 host_regs_rd_data[AJK_OSD_STAT_ENABLED]    = host_regs_enable_q;
@@ -457,6 +479,7 @@ module ajk_osd_host_regs #(
 
     assign host_regs_commit_start = host_regs_commit_start_q;
     assign host_regs_enable       = host_regs_enable_q;
+    assign host_regs_flush        = host_regs_flush_q;
 
     assign host_regs_lift_l       = host_regs_lift_l_q;
     assign host_regs_lift_m       = host_regs_lift_m_q;

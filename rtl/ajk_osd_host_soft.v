@@ -12,14 +12,12 @@ module ajk_osd_host_soft (
     input  wire        s_axis_soft_tlast,
 
     // CONFIGURATION
-    input wire       cfg_enable,
     input wire [8:0] cfg_cols,
     input wire [6:0] cfg_soft_beats,
 
     // FLOW CONTROL
-    input wire       order_bank_free,
-    input wire [2:0] host_fifo_count,
-    input wire [1:0] seq_rec_waiting,
+    input wire order_bank_free,
+    input wire host_flush,
 
     // BEATS
     output wire        host_soft_beat,
@@ -39,6 +37,7 @@ module ajk_osd_host_soft (
 
     localparam integer LANES = AJK_OSD_SOFT_LANES;
 
+    reg host_soft_live_q;  // low in reset, where a free bank alone would raise tready
     reg host_soft_receiving_q;
     reg [AJK_OSD_FBEAT_W-1:0] host_soft_beat_q;  // index of the next beat, saturating
     reg [1:0] host_soft_settle_q;  // cycles since the last record ended
@@ -50,23 +49,24 @@ module ajk_osd_host_soft (
     reg [AJK_OSD_TAG_W-1:0] host_soft_tag_q;
     reg [1:0] host_soft_error_q;
 
-    // A new record opens a job unless a held syndrome packet is still waiting for it.
     // The first beat is held off for two cycles after a record ends, so that the
-    // order unit and the sequencer have counted that record before it is compared.
-    wire host_soft_completes_job = (host_fifo_count > {1'b0, seq_rec_waiting});
-    wire host_soft_start_open = order_bank_free && (cfg_enable || host_soft_completes_job) &&
-        !(|host_soft_settle_q);
-    wire host_soft_ready = host_soft_receiving_q || host_soft_start_open;
+    // order unit has counted that record before its bank is seen as free. A flush
+    // closes the input, and ends a record in progress at once as short.
+    wire host_soft_start_open = host_soft_live_q && order_bank_free && !(|host_soft_settle_q);
+    wire host_soft_ready = !host_flush && (host_soft_receiving_q || host_soft_start_open);
     wire host_soft_accept = s_axis_soft_tvalid && host_soft_ready;
     wire host_soft_end = host_soft_accept && s_axis_soft_tlast;
+    wire host_soft_close = host_flush && host_soft_receiving_q;
+    wire host_soft_record_end = host_soft_end || host_soft_close;
 
     // BEAT POSITION
     wire [AJK_OSD_FBEAT_W-1:0] host_soft_beat_index = host_soft_receiving_q ?
         host_soft_beat_q : {AJK_OSD_FBEAT_W{1'b0}};
     wire host_soft_beat_in_range = (host_soft_beat_index < cfg_soft_beats);
     wire host_soft_beat_short = ({1'b0, host_soft_beat_index} + 1'b1 < {1'b0, cfg_soft_beats});
-    wire [1:0] host_soft_record_error = !host_soft_beat_in_range ? AJK_OSD_PKT_LONG :
-        (host_soft_beat_short ? AJK_OSD_PKT_SHORT : AJK_OSD_PKT_OK);
+    wire [1:0] host_soft_record_error = host_soft_close ? AJK_OSD_PKT_SHORT :
+        (!host_soft_beat_in_range ? AJK_OSD_PKT_LONG :
+        (host_soft_beat_short ? AJK_OSD_PKT_SHORT : AJK_OSD_PKT_OK));
     wire [AJK_OSD_COLS_W-1:0] host_soft_beat_col = {host_soft_beat_index, 2'b00};
 
     // fields past the last column are cleared
@@ -86,8 +86,11 @@ module ajk_osd_host_soft (
     };
 
     // CONTROL
+    // The first beat goes to the order unit even when it holds no configured
+    // column, so that a record taken before the first commit still fills a bank.
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+            host_soft_live_q      <= 1'b0;
             host_soft_receiving_q <= 1'b0;
             host_soft_beat_q      <= {AJK_OSD_FBEAT_W{1'b0}};
             host_soft_settle_q    <= 2'b00;
@@ -97,16 +100,18 @@ module ajk_osd_host_soft (
             host_soft_tag_q       <= {AJK_OSD_TAG_W{1'b0}};
             host_soft_error_q     <= AJK_OSD_PKT_OK;
         end else begin
-            host_soft_settle_q    <= {host_soft_settle_q[0], host_soft_end};
-            host_soft_beat_out_q  <= host_soft_accept && host_soft_beat_in_range;
-            host_soft_first_out_q <= host_soft_accept && !host_soft_receiving_q && host_soft_beat_in_range;
-            host_soft_done_q      <= host_soft_end;
+            host_soft_live_q      <= 1'b1;
+            host_soft_settle_q    <= {host_soft_settle_q[0], host_soft_record_end};
+            host_soft_beat_out_q  <= host_soft_accept && (host_soft_beat_in_range || !host_soft_receiving_q);
+            host_soft_first_out_q <= host_soft_accept && !host_soft_receiving_q;
+            host_soft_done_q      <= host_soft_record_end;
             if (host_soft_accept) begin
                 host_soft_receiving_q <= !s_axis_soft_tlast;
                 host_soft_beat_q <= (&host_soft_beat_index) ? host_soft_beat_index : host_soft_beat_index + 1'b1;
                 if (!host_soft_receiving_q) host_soft_tag_q <= s_axis_soft_tuser;
             end
-            if (host_soft_end) host_soft_error_q <= host_soft_record_error;
+            if (host_soft_close) host_soft_receiving_q <= 1'b0;
+            if (host_soft_record_end) host_soft_error_q <= host_soft_record_error;
         end
     end
 
@@ -127,6 +132,6 @@ module ajk_osd_host_soft (
     assign host_soft_tag         = host_soft_tag_q;
     assign host_soft_error       = host_soft_error_q;
     assign host_soft_receiving   = host_soft_receiving_q || (|host_soft_settle_q);
-    assign host_soft_record_done = host_soft_end;
+    assign host_soft_record_done = host_soft_record_end;
 
 endmodule

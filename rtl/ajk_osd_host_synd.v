@@ -13,10 +13,11 @@ module ajk_osd_host_synd #(
     input  wire [ 7:0] s_axis_synd_tuser,
     input  wire        s_axis_synd_tlast,
 
-    // CONFIGURATION
+    // CONFIGURATION AND FLUSH
     input wire       cfg_enable,
     input wire [7:0] cfg_rows,
     input wire [1:0] cfg_synd_beats,
+    input wire       host_flush,
 
     // FLOW CONTROL
     input wire [1:0] seq_rec_waiting,
@@ -50,13 +51,15 @@ module ajk_osd_host_synd #(
 
     // The first beat needs room for one more packet, and ENABLE unless a soft record
     // already waits for it. A packet once started is taken through its last beat,
-    // because its entry is already reserved.
+    // because its entry is already reserved. A flush closes the input, and ends a
+    // packet in progress at once as short.
     wire host_synd_completes_job = ({1'b0, seq_rec_waiting} > host_synd_count_q);
-    wire host_synd_ready = host_synd_receiving_q ||
-        ((cfg_enable || host_synd_completes_job) && (host_synd_count_q < COUNT_FULL));
+    wire host_synd_ready = !host_flush && (host_synd_receiving_q ||
+        ((cfg_enable || host_synd_completes_job) && (host_synd_count_q < COUNT_FULL)));
     wire host_synd_accept = s_axis_synd_tvalid && host_synd_ready;
     wire host_synd_first = host_synd_accept && !host_synd_receiving_q;
-    wire host_synd_push = host_synd_accept && s_axis_synd_tlast;
+    wire host_synd_close = host_flush && host_synd_receiving_q;
+    wire host_synd_push = (host_synd_accept && s_axis_synd_tlast) || host_synd_close;
     wire host_synd_pop = seq_fifo_pop && (host_synd_count_q != {AJK_OSD_FIFO_CNT_W{1'b0}});
 
     // BEAT POSITION
@@ -66,8 +69,9 @@ module ajk_osd_host_synd #(
         host_synd_beat_q : {AJK_OSD_SBEAT_W{1'b0}};
     wire host_synd_beat_in_range = (host_synd_beat_index < cfg_synd_beats);
     wire host_synd_beat_short = ({1'b0, host_synd_beat_index} + 1'b1 < {1'b0, cfg_synd_beats});
-    wire [1:0] host_synd_packet_error = !host_synd_beat_in_range ? AJK_OSD_PKT_LONG :
-        (host_synd_beat_short ? AJK_OSD_PKT_SHORT : AJK_OSD_PKT_OK);
+    wire [1:0] host_synd_packet_error = host_synd_close ? AJK_OSD_PKT_SHORT :
+        (!host_synd_beat_in_range ? AJK_OSD_PKT_LONG :
+        (host_synd_beat_short ? AJK_OSD_PKT_SHORT : AJK_OSD_PKT_OK));
 
     // CONTROL
     always @(posedge clk or negedge rst_n) begin
@@ -84,6 +88,7 @@ module ajk_osd_host_synd #(
                 host_synd_receiving_q <= !s_axis_synd_tlast;
                 host_synd_beat_q <= (&host_synd_beat_index) ? host_synd_beat_index : host_synd_beat_index + 1'b1;
             end
+            if (host_synd_close) host_synd_receiving_q <= 1'b0;
             if (host_synd_push) host_synd_wr_ptr_q <= host_synd_wr_ptr_q + 1'b1;
         end
     end

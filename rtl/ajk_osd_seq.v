@@ -13,8 +13,12 @@ module ajk_osd_seq #(
     input wire clk,
     input wire rst_n,
 
-    // CONFIGURATION
+    // CONFIGURATION AND FLUSH
+    input wire cfg_enable,
     input wire cfg_force,
+    input wire host_flush,
+    input wire host_synd_receiving,
+    input wire host_soft_receiving,
 
     // SYNDROME FIFO
     input  wire [         2:0] host_fifo_count,
@@ -52,6 +56,7 @@ module ajk_osd_seq #(
 
     // STATE
     output wire       seq_busy,
+    output wire       seq_job_held,
     output wire [1:0] seq_rec_waiting
 );
 
@@ -93,10 +98,20 @@ module ajk_osd_seq #(
         end
     end
 
-    wire seq_pair_now = (seq_state_q == SEQ_PAIR) && !seq_busy_q && !seq_paired_q && order_rec_valid &&
-        (host_fifo_count != 3'd0);
+    // While disabled, a record also meets an empty FIFO, which retires it, unless a
+    // packet is on its way in. A flush runs only while disabled.
+    wire seq_fifo_held = (host_fifo_count != 3'd0);
+    wire seq_pair_open = (seq_state_q == SEQ_PAIR) && !seq_busy_q && !seq_paired_q;
+    wire seq_lone_record = !cfg_enable && !host_synd_receiving && !seq_fifo_held;
+    wire seq_pair_now = seq_pair_open && order_rec_valid && (seq_fifo_held || seq_lone_record);
     wire seq_head_match = seq_tag_match[0];
     wire seq_later_match = |seq_tag_match[FIFO_DEPTH-1:1];
+
+    // FLUSH
+    // Once both inputs are closed and every record has been paired or retired, the
+    // packets left are retired oldest first.
+    wire seq_flush_retire = seq_pair_open && host_flush && !host_synd_receiving && !host_soft_receiving &&
+        (order_rec_count == 2'd0) && seq_fifo_held;
 
     // HARD DECISION AGAINST THE SYNDROME
     // Both vectors are zero at and past the configured row count, so no row mask is applied.
@@ -120,6 +135,12 @@ module ajk_osd_seq #(
     wire seq_cmd_take = (seq_state_q == SEQ_CMD) && out_cmd_ready;
     wire seq_issue_done = seq_issuing_q && order_issue_valid && order_issue_synd;
 
+    // A record stops counting as waiting once it is paired or is being retired, so
+    // that the syndrome input refuses a packet for it while disabled. A retire that
+    // finds the FIFO empty counts from its decision, which needs no tag compare.
+    wire seq_rec_dropping = (seq_state_q == SEQ_CMD) && (seq_cmd_action_q == ACT_RELEASE);
+    wire seq_rec_decided = seq_paired_q || seq_rec_dropping || (seq_pair_now && !seq_fifo_held);
+
     // CONTROL
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -140,7 +161,13 @@ module ajk_osd_seq #(
 
             case (seq_state_q)
                 SEQ_PAIR: begin
-                    if (seq_pair_now) begin
+                    if (seq_flush_retire) begin
+                        seq_state_q      <= SEQ_CMD;
+                        seq_cmd_kind_q   <= AJK_OSD_CMD_ERROR;
+                        seq_cmd_action_q <= ACT_POP;
+                        seq_cmd_tag_q    <= host_fifo_tag[0+:TAG_W];
+                        seq_cmd_error_q  <= AJK_OSD_JOB_UNPAIRED_SYND;
+                    end else if (seq_pair_now) begin
                         if (seq_head_match) begin
                             seq_state_q      <= SEQ_JOB;
                             seq_paired_q     <= 1'b1;
@@ -234,6 +261,7 @@ module ajk_osd_seq #(
     assign seq_out_tag     = seq_cmd_tag_q;
     assign seq_out_error   = seq_cmd_error_q;
     assign seq_busy        = seq_busy_q;
-    assign seq_rec_waiting = order_rec_count - {1'b0, seq_paired_q};
+    assign seq_job_held    = seq_paired_q;
+    assign seq_rec_waiting = order_rec_count - {1'b0, seq_rec_decided};
 
 endmodule

@@ -82,8 +82,13 @@ module ajk_osd_host_checker #(
     input logic [ 1:0] order_rec_count,
     input logic [ 1:0] seq_rec_waiting,
 
+    // FLUSH
+    input logic host_flush,
+    input logic host_empty,
+
     // CORE AND OUTPUT UNIT
     input logic                seq_busy,
+    input logic                seq_job_held,
     input logic                out_res_valid,
     input logic [        63:0] out_res_status,
     input logic [MAX_COLS-1:0] out_res_corr,
@@ -235,8 +240,17 @@ module ajk_osd_host_checker #(
                     ref_write            <= (ref_write + 1) % DEPTH;
                 end
             end
+            // a flush ends a packet in progress as short
+            if (host_flush && in_packet) begin
+                in_packet            <= 1'b0;
+                ref_tag[ref_write]   <= packet_tag;
+                ref_error[ref_write] <= 2'd1;
+                ref_bits[ref_write]  <= packet_bits;
+                ref_write            <= (ref_write + 1) % DEPTH;
+            end
             if (fifo_pop) ref_read <= (ref_read + 1) % DEPTH;
-            ref_count <= ref_count + int'(synd_fire && s_axis_synd_tlast) - int'(fifo_pop);
+            ref_count <= ref_count + int'(synd_fire && s_axis_synd_tlast) + int'(host_flush && in_packet) -
+                int'(fifo_pop);
         end
     end
 
@@ -287,9 +301,14 @@ module ajk_osd_host_checker #(
             expect_tag   <= '0;
             expect_error <= '0;
         end else begin
-            expect_beat  <= soft_fire && soft_index < int'(cfg_soft_beats);
+            expect_beat  <= soft_fire && (soft_index < int'(cfg_soft_beats) || !in_record);
             expect_first <= soft_fire && !in_record;
-            expect_done  <= soft_fire && s_axis_soft_tlast;
+            expect_done  <= (soft_fire && s_axis_soft_tlast) || (host_flush && in_record);
+            if (host_flush && in_record) begin
+                in_record    <= 1'b0;
+                expect_tag   <= record_tag;
+                expect_error <= 2'd1;
+            end
             if (soft_fire) begin
                 in_record    <= !s_axis_soft_tlast;
                 record_beats <= soft_index + 1;
@@ -451,8 +470,41 @@ module ajk_osd_host_checker #(
     a_idle_inputs :
     assert property (@(posedge clk) disable iff (!rst_n)
         host_idle |-> !in_packet && !in_record && !host_soft_receiving && host_fifo_count == 3'd0 &&
-                      order_rec_count == 2'd0 && !seq_busy)
-    else $error("osd host: idle with a packet, record or job in flight");
+                      order_rec_count == 2'd0 && !seq_busy && !host_flush)
+    else $error("osd host: idle with a packet, record, job or flush in flight");
+
+    a_busy_job :
+    assert property (@(posedge clk) disable iff (!rst_n) seq_job_held |-> order_rec_count != 2'd0)
+    else $error("osd host: a paired job with no record held");
+
+    // FLUSH
+    a_flush_disabled :
+    assert property (@(posedge clk) disable iff (!rst_n) host_flush |-> !cfg_enable)
+    else $error("osd host: flush running while ENABLE is 1");
+
+    a_flush_start_disabled :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(host_flush) |-> $past(!cfg_enable))
+    else $error("osd host: flush started while ENABLE was 1");
+
+    a_flush_inputs_closed :
+    assert property (@(posedge clk) disable iff (!rst_n) host_flush |-> !s_axis_synd_tready && !s_axis_soft_tready)
+    else $error("osd host: an input ready while a flush runs");
+
+    a_flush_closes_packet :
+    assert property (@(posedge clk) disable iff (!rst_n) host_flush |=> !in_packet && !host_synd_receiving)
+    else $error("osd host: packet in progress not closed by the flush");
+
+    a_flush_closes_record :
+    assert property (@(posedge clk) disable iff (!rst_n) host_flush |=> !in_record)
+    else $error("osd host: record in progress not closed by the flush");
+
+    a_flush_ends_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(host_flush) |-> host_idle && $past(host_empty))
+    else $error("osd host: flush ended with the block not idle");
+
+    a_flush_holds :
+    assert property (@(posedge clk) disable iff (!rst_n) host_flush && !host_empty |=> host_flush)
+    else $error("osd host: flush dropped with the block not empty");
 
     // SYNDROME INPUT AND FIFO
     a_synd_start_rule :
@@ -462,7 +514,8 @@ module ajk_osd_host_checker #(
     else $error("osd host: syndrome packet started against the enable rule or with four held");
 
     a_synd_through_tlast :
-    assert property (@(posedge clk) disable iff (!rst_n) host_synd_receiving |-> s_axis_synd_tready)
+    assert property (@(posedge clk) disable iff (!rst_n)
+        host_synd_receiving && !host_flush |-> s_axis_synd_tready)
     else $error("osd host: started syndrome packet stalled");
 
     a_fifo_bound :
@@ -484,13 +537,16 @@ module ajk_osd_host_checker #(
 
     // SOFT INPUT
     a_soft_start_rule :
+    assert property (@(posedge clk) disable iff (!rst_n) soft_fire && !in_record |-> order_bank_free)
+    else $error("osd host: soft record started while no order bank is free");
+
+    a_soft_not_gated :
     assert property (@(posedge clk) disable iff (!rst_n)
-        soft_fire && !in_record |->
-            order_bank_free && (cfg_enable || host_fifo_count > {1'b0, seq_rec_waiting}))
-    else $error("osd host: soft record started against the bank or enable rule");
+        $past(rst_n) && !host_soft_receiving && order_bank_free && !host_flush |-> s_axis_soft_tready)
+    else $error("osd host: soft record refused with a bank free and no flush");
 
     a_soft_through_tlast :
-    assert property (@(posedge clk) disable iff (!rst_n) in_record |-> s_axis_soft_tready)
+    assert property (@(posedge clk) disable iff (!rst_n) in_record && !host_flush |-> s_axis_soft_tready)
     else $error("osd host: started soft record stalled");
 
     a_soft_beat :
@@ -555,6 +611,12 @@ module ajk_osd_host_checker #(
     cover property (@(posedge clk) disable iff (!rst_n) m_axis_res_tvalid && !m_axis_res_tready);
     c_enable_drop_in_packet :
     cover property (@(posedge clk) disable iff (!rst_n) host_synd_receiving && !cfg_enable);
+    c_flush_closes_packet :
+    cover property (@(posedge clk) disable iff (!rst_n) host_flush && in_packet);
+    c_flush_closes_record :
+    cover property (@(posedge clk) disable iff (!rst_n) host_flush && in_record);
+    c_flush_backpressure :
+    cover property (@(posedge clk) disable iff (!rst_n) $fell(host_flush) && m_axis_res_tvalid && !m_axis_res_tready);
 
 endmodule
 

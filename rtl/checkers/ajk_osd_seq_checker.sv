@@ -7,7 +7,11 @@ module ajk_osd_seq_checker #(
     input logic                rst_n,
 
     // PORTS
+    input logic                cfg_enable,
     input logic                cfg_force,
+    input logic                host_flush,
+    input logic                host_synd_receiving,
+    input logic                host_soft_receiving,
     input logic [2:0]          host_fifo_count,
     input logic [31:0]         host_fifo_tag,
     input logic                seq_fifo_pop,
@@ -27,11 +31,13 @@ module ajk_osd_seq_checker #(
     input logic                out_cmd_ready,
     input logic                out_done,
     input logic                seq_busy,
+    input logic                seq_job_held,
     input logic [1:0]          seq_rec_waiting,
 
     // INTERNALS
     input logic                seq_paired_q,
-    input logic                seq_issuing_q
+    input logic                seq_issuing_q,
+    input logic                seq_rec_decided
 );
 
 `include "ajk_osd_defs.vh"
@@ -41,6 +47,8 @@ module ajk_osd_seq_checker #(
     logic cmd_paired_kind;
     logic pair_pop;
     logic later_match;
+    logic flush_retire;
+    logic lone_retire;
 
     assign cmd_take        = seq_out_valid && out_cmd_ready;
     assign cmd_decode      = seq_out_kind == AJK_OSD_CMD_DECODE;
@@ -48,6 +56,10 @@ module ajk_osd_seq_checker #(
                              (seq_out_error >= AJK_OSD_JOB_SYND_SHORT &&
                               seq_out_error <= AJK_OSD_JOB_SOFT_LONG);
     assign pair_pop        = seq_fifo_pop && !seq_out_valid;
+
+    // packets left by a flush, and a record that meets an empty FIFO while disabled
+    assign flush_retire    = host_flush && !host_synd_receiving && !host_soft_receiving && order_rec_count == 0;
+    assign lone_retire     = !cfg_enable && !host_synd_receiving && host_fifo_count == 0;
 
     always_comb begin
         later_match = 1'b0;
@@ -76,8 +88,17 @@ module ajk_osd_seq_checker #(
 
     a_waiting :
     assert property (@(posedge clk) disable iff (!rst_n)
-        seq_rec_waiting == order_rec_count - {1'b0, seq_paired_q} && (!seq_paired_q || order_rec_count != 0))
+        seq_rec_waiting == order_rec_count - {1'b0, seq_rec_decided} && (!seq_rec_decided || order_rec_count != 0))
     else $error("seq: %0d records waiting with %0d held", seq_rec_waiting, order_rec_count);
+
+    a_decided :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seq_paired_q || (seq_out_valid && seq_out_error == AJK_OSD_JOB_UNPAIRED_SOFT) |-> seq_rec_decided)
+    else $error("seq: a paired or retiring record still counts as waiting");
+
+    a_job_held :
+    assert property (@(posedge clk) disable iff (!rst_n) seq_job_held == seq_paired_q)
+    else $error("seq: job held flag differs from the pairing");
 
     // COMMANDS
     a_cmd_when_free :
@@ -110,8 +131,8 @@ module ajk_osd_seq_checker #(
     a_cmd_unpaired_synd :
     assert property (@(posedge clk) disable iff (!rst_n)
         seq_out_valid && seq_out_error == AJK_OSD_JOB_UNPAIRED_SYND |->
-            !seq_paired_q && order_rec_valid && seq_out_tag == host_fifo_tag[7:0] &&
-            host_fifo_tag[7:0] != order_rec_tag && later_match)
+            !seq_paired_q && seq_out_tag == host_fifo_tag[7:0] && host_fifo_count != 0 &&
+            (flush_retire || (order_rec_valid && host_fifo_tag[7:0] != order_rec_tag && later_match)))
     else $error("seq: packet %0d retired with no later packet of record tag %0d", seq_out_tag, order_rec_tag);
 
     a_cmd_unpaired_soft :
@@ -119,6 +140,18 @@ module ajk_osd_seq_checker #(
         seq_out_valid && seq_out_error == AJK_OSD_JOB_UNPAIRED_SOFT |->
             !seq_paired_q && order_rec_valid && seq_out_tag == order_rec_tag)
     else $error("seq: record %0d retired while paired", seq_out_tag);
+
+    a_flush_retire_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seq_out_valid && seq_out_error == AJK_OSD_JOB_UNPAIRED_SYND && !order_rec_valid |-> host_flush)
+    else $error("seq: packet %0d retired with no record and no flush", seq_out_tag);
+
+    a_lone_record_disabled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $rose(seq_out_valid) && seq_out_error == AJK_OSD_JOB_UNPAIRED_SOFT && host_fifo_count == 0 |->
+            $past(lone_retire))
+    else $error("seq: record %0d retired against an empty FIFO while enabled or with a packet coming",
+                seq_out_tag);
 
     a_cmd_take_effect :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -166,9 +199,14 @@ module ajk_osd_seq_checker #(
     // retiring command offered in the next.
     a_pair_progress :
     assert property (@(posedge clk) disable iff (!rst_n)
-        order_rec_valid && !seq_busy && !seq_paired_q && host_fifo_count != 0 && !seq_out_valid &&
-        !seq_fifo_pop |=> seq_out_valid)
+        order_rec_valid && !seq_busy && !seq_paired_q && (host_fifo_count != 0 || lone_retire) &&
+        !seq_out_valid && !seq_fifo_pop |=> seq_out_valid)
     else $error("seq: a record that can be paired was not decided");
+
+    a_flush_progress :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flush_retire && host_fifo_count != 0 && !seq_busy && !seq_paired_q && !seq_out_valid |=> seq_out_valid)
+    else $error("seq: a packet left by a flush was not retired");
 
     c_unpaired_synd :
     cover property (@(posedge clk) cmd_take && seq_out_error == AJK_OSD_JOB_UNPAIRED_SYND);
@@ -178,6 +216,10 @@ module ajk_osd_seq_checker #(
     cover property (@(posedge clk) cmd_take && seq_out_kind == AJK_OSD_CMD_BYPASS);
     c_decode_held :
     cover property (@(posedge clk) seq_out_valid && !out_cmd_ready && cmd_decode);
+    c_flush_retire :
+    cover property (@(posedge clk) cmd_take && seq_out_error == AJK_OSD_JOB_UNPAIRED_SYND && host_flush);
+    c_lone_record :
+    cover property (@(posedge clk) cmd_take && seq_out_error == AJK_OSD_JOB_UNPAIRED_SOFT && host_fifo_count == 0);
 
 endmodule
 
@@ -186,7 +228,11 @@ bind ajk_osd_seq ajk_osd_seq_checker #(
 ) u_ajk_osd_seq_checker (
     .clk              (clk),
     .rst_n            (rst_n),
+    .cfg_enable       (cfg_enable),
     .cfg_force        (cfg_force),
+    .host_flush       (host_flush),
+    .host_synd_receiving(host_synd_receiving),
+    .host_soft_receiving(host_soft_receiving),
     .host_fifo_count  (host_fifo_count),
     .host_fifo_tag    (host_fifo_tag),
     .seq_fifo_pop     (seq_fifo_pop),
@@ -206,7 +252,9 @@ bind ajk_osd_seq ajk_osd_seq_checker #(
     .out_cmd_ready    (out_cmd_ready),
     .out_done         (out_done),
     .seq_busy         (seq_busy),
+    .seq_job_held     (seq_job_held),
     .seq_rec_waiting  (seq_rec_waiting),
     .seq_paired_q     (seq_paired_q),
-    .seq_issuing_q    (seq_issuing_q)
+    .seq_issuing_q    (seq_issuing_q),
+    .seq_rec_decided  (seq_rec_decided)
 );

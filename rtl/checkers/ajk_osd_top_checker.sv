@@ -48,6 +48,8 @@ module ajk_osd_top_checker #(
     input logic [         2:0] cfg_corr_beats,
     input logic [         2:0] host_fifo_count,
     input logic                seq_fifo_pop,
+    input logic                cfg_enable,
+    input logic                host_flush,
     input logic                elim_out_valid,
     input logic                elim_out_synd,
     input logic [MAX_ROWS-1:0] elim_out_vec,
@@ -86,11 +88,15 @@ module ajk_osd_top_checker #(
     wire soft_fire = s_axis_soft_tvalid && s_axis_soft_tready;
     wire res_fire = m_axis_res_tvalid && m_axis_res_tready;
 
+    // A flush ends a packet or record in progress without its last beat.
+    logic synd_open;
+    logic soft_open;
+    wire synd_close = host_flush && synd_open;
+    wire soft_close = host_flush && soft_open;
+
     // Accesses in flight on each register channel, and packets partly received
     logic write_open;
     logic read_open;
-    logic synd_open;
-    logic soft_open;
     logic res_open;
     logic [2:0] res_beat;  // beats of the result sent so far
 
@@ -116,6 +122,8 @@ module ajk_osd_top_checker #(
             else if (r_fire) read_open <= 1'b0;
             if (synd_fire) synd_open <= !s_axis_synd_tlast;
             if (soft_fire) soft_open <= !s_axis_soft_tlast;
+            if (synd_close) synd_open <= 1'b0;
+            if (soft_close) soft_open <= 1'b0;
             if (res_fire) begin
                 res_open <= !m_axis_res_tlast;
                 res_beat <= m_axis_res_tlast ? 3'd0 : res_beat + 3'd1;
@@ -170,8 +178,8 @@ module ajk_osd_top_checker #(
 
     wire  [AJK_OSD_TAG_W-1:0] synd_tag_now = synd_open ? synd_first_tag : s_axis_synd_tuser;
     wire  [AJK_OSD_TAG_W-1:0] soft_tag_now = soft_open ? soft_first_tag : s_axis_soft_tuser;
-    wire                      synd_end = synd_fire && s_axis_synd_tlast;
-    wire                      soft_end = soft_fire && s_axis_soft_tlast;
+    wire                      synd_end = (synd_fire && s_axis_synd_tlast) || synd_close;
+    wire                      soft_end = (soft_fire && s_axis_soft_tlast) || soft_close;
     wire                      synd_take = res_status && res_takes_synd;
     wire                      soft_take = res_status && res_takes_soft;
 
@@ -419,9 +427,14 @@ module ajk_osd_top_checker #(
                      m_axis_res_tvalid && !res_open |-> m_axis_res_tuser == res_tag)
     else $error("osd: status beat tuser 0x%02x, tag 0x%02x", m_axis_res_tuser, res_tag);
 
+    // A record retired before the first commit has no correction beats.
+    wire [2:0] res_head_len = res_takes_synd ? synd_len[synd_head] : soft_len[soft_head];
+    wire res_head_known = res_takes_synd ? (synd_count != '0) : (soft_count != '0);
+
     a_res_status_not_last :
-    assert property (@(posedge clk) disable iff (!live) m_axis_res_tvalid && !res_open |-> !m_axis_res_tlast)
-    else $error("osd: result of a status beat alone");
+    assert property (@(posedge clk) disable iff (!live)
+                     m_axis_res_tvalid && !res_open && res_head_known |-> m_axis_res_tlast == (res_head_len == 3'd0))
+    else $error("osd: status beat tlast %0b with %0d correction beats", m_axis_res_tlast, res_head_len);
 
     a_res_length :
     assert property (@(posedge clk) disable iff (!live)
@@ -562,6 +575,23 @@ module ajk_osd_top_checker #(
     c_outside_image :
     cover property (@(posedge clk) disable iff (!live) res_status && res_decoded && !res_solved);
 
+    // FLUSH
+    a_flush_no_beat :
+    assert property (@(posedge clk) disable iff (!live) host_flush |-> !synd_fire && !soft_fire)
+    else $error("osd: input beat taken while a flush runs");
+
+    a_flush_not_enabled :
+    assert property (@(posedge clk) disable iff (!live) host_flush |-> !cfg_enable)
+    else $error("osd: flush running with ENABLE set");
+
+    a_flush_ends_empty :
+    assert property (@(posedge clk) disable iff (!live)
+                     $fell(host_flush) |-> fifo_held == '0 && !synd_open && !soft_open)
+    else $error("osd: flush ended with %0d packets held or an input open", fifo_held);
+
+    c_flush_with_packets :
+    cover property (@(posedge clk) disable iff (!live) $rose(host_flush) ##1 fifo_held != '0);
+
     // CHAIN AT ITS PORTS
     a_chain_zero_exit :
     assert property (@(posedge clk) disable iff (!live) elim_out_valid && !elim_out_synd |-> elim_out_vec == '0)
@@ -619,6 +649,8 @@ bind ajk_osd_top ajk_osd_top_checker #(
     .cfg_corr_beats    (cfg_corr_beats),
     .host_fifo_count   (host_fifo_count),
     .seq_fifo_pop      (seq_fifo_pop),
+    .cfg_enable        (cfg_enable),
+    .host_flush        (host_flush),
     .elim_out_valid    (elim_out_valid),
     .elim_out_synd     (elim_out_synd),
     .elim_out_vec      (elim_out_vec),

@@ -30,6 +30,7 @@ module ajk_osd_top_props #(
     input wire                m_axis_res_tlast,
     input wire [         2:0] host_fifo_count,
     input wire                seq_fifo_pop,
+    input wire                host_flush,
     input wire                elim_out_valid,
     input wire                elim_out_synd,
     input wire [MAX_ROWS-1:0] elim_out_vec,
@@ -84,6 +85,10 @@ module ajk_osd_top_props #(
     reg  soft_open_q;
     reg  res_open_q;
 
+    // a flush ends a packet or record in progress without its last beat
+    wire synd_close = host_flush && synd_open_q;
+    wire soft_close = host_flush && soft_open_q;
+
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             write_open_q <= 1'b0;
@@ -104,6 +109,8 @@ module ajk_osd_top_props #(
             else if (r_fire) read_open_q <= 1'b0;
             if (synd_fire) synd_open_q <= !s_axis_synd_tlast;
             if (soft_fire) soft_open_q <= !s_axis_soft_tlast;
+            if (synd_close) synd_open_q <= 1'b0;
+            if (soft_close) soft_open_q <= 1'b0;
             if (res_fire) res_open_q <= !m_axis_res_tlast;
         end
     end
@@ -133,8 +140,8 @@ module ajk_osd_top_props #(
 
     wire [AJK_OSD_TAG_W-1:0] synd_tag_now = synd_open_q ? synd_first_tag_q : s_axis_synd_tuser;
     wire [AJK_OSD_TAG_W-1:0] soft_tag_now = soft_open_q ? soft_first_tag_q : s_axis_soft_tuser;
-    wire synd_end = synd_fire && s_axis_synd_tlast;
-    wire soft_end = soft_fire && s_axis_soft_tlast;
+    wire synd_end = (synd_fire && s_axis_synd_tlast) || synd_close;
+    wire soft_end = (soft_fire && s_axis_soft_tlast) || soft_close;
     wire [QUEUE_W-1:0] synd_tail = synd_head_q + synd_count_q[QUEUE_W-1:0];
     wire [QUEUE_W-1:0] soft_tail = soft_head_q + soft_count_q[QUEUE_W-1:0];
 
@@ -282,6 +289,14 @@ module ajk_osd_top_props #(
     assert property (@(posedge clk) disable iff (!live)
                      !seq_fifo_pop || (host_fifo_count != 3'd0 && fifo_held_q != {COUNT_W{1'b0}}));
 
+    // FLUSH
+    osd_top_flush_no_beat :
+    assert property (@(posedge clk) disable iff (!live) !host_flush || !(synd_fire || soft_fire));
+
+    osd_top_flush_ends_empty :
+    assert property (@(posedge clk) disable iff (!live)
+                     !$fell(host_flush) || (fifo_held_q == {COUNT_W{1'b0}} && !synd_open_q && !soft_open_q));
+
     // CHAIN
     osd_top_chain_zero_exit :
     assert property (@(posedge clk) disable iff (!live)
@@ -321,6 +336,7 @@ bind ajk_osd_top ajk_osd_top_props #(
     .m_axis_res_tlast  (m_axis_res_tlast),
     .host_fifo_count   (host_fifo_count),
     .seq_fifo_pop      (seq_fifo_pop),
+    .host_flush        (host_flush),
     .elim_out_valid    (elim_out_valid),
     .elim_out_synd     (elim_out_synd),
     .elim_out_vec      (elim_out_vec),
