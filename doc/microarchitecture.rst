@@ -650,22 +650,24 @@ signal                   width  meaning
 
 Soft beats, host to order and column generator. The host takes the first
 beat of a record only while ``order_bank_free`` is 1, and every later beat of
-it without a stall. Beats past the expected count are accepted and dropped.
-The beats reach these units one cycle after they are accepted. The host
-holds the first beat of a record off while ``host_soft_done`` is 1 and in the
-cycle after, because ``order_bank_free``, ``order_rec_count`` and
-``seq_rec_waiting`` count the record that ended only from then on.
+it without a stall. Beats past the expected count are accepted and dropped,
+except the first beat, which is always given so that a record taken before
+the first commit still opens a bank. The beats reach these units one cycle
+after they are accepted. The host holds the first beat of a record off while
+``host_soft_done`` is 1 and in the cycle after, because ``order_bank_free``
+and ``order_rec_count`` count the record that ended only from then on.
 
 =======================  =====  ======================================================
 signal                   width  meaning
 =======================  =====  ======================================================
-``host_soft_beat``       1      a beat within the expected length
+``host_soft_beat``       1      a beat within the expected length, or a first beat
 ``host_soft_first``      1      with ``host_soft_beat``, the first beat of a record
 ``host_soft_data``       4·12   the four soft values of the beat, field i at
                                 [12i + 11 : 12i], 0 past ``cfg_cols``
 ``host_soft_col``        9      column of field 0, 4k on beat k
 ``host_soft_done``       1      the record's ``tlast`` beat was accepted (with the last
-                                ``host_soft_beat``, or alone after a long record)
+                                ``host_soft_beat``, or alone after a long record), or
+                                a flush closed the record
 ``host_soft_tag``        8      the record's tag, with ``host_soft_done``
 ``host_soft_error``      2      its length error, with ``host_soft_done``
 =======================  =====  ======================================================
@@ -799,16 +801,61 @@ signal                   width  meaning
 ``out_res_status``       64     its status beat
 ``out_res_corr``         C      its correction in natural order
 ``host_res_ready``       1      the result buffer is free
-``seq_busy``             1      the core holds a job, from entry to ``out_done``
-``seq_rec_waiting``      2      complete records whose job has not left the FIFO
 =======================  =====  ======================================================
 
-The host takes ``ENABLE``'s gate of a soft record and of a syndrome packet
-from ``host_fifo_count`` and ``seq_rec_waiting``, and idle from its own
-inputs, ``order_rec_count`` and ``seq_busy``. ``STATUS.BUSY`` is ``seq_busy``,
-or a paired record still held (``order_rec_count`` above ``seq_rec_waiting``),
-because a job enters the core once it is paired. For idle, a record counts as
-partly received until the cycle after its ``host_soft_done``. The host takes
-a result's length from ``cfg_corr_beats`` as it was in the last cycle before
+Block state, between host and sequencer.
+
+=========================  =====  ====================================================
+signal                     width  meaning
+=========================  =====  ====================================================
+``seq_busy``               1      the core holds a job, from entry to ``out_done``
+``seq_job_held``           1      a paired record is held (the job has left the FIFO)
+``seq_rec_waiting``        2      complete records held that are neither paired nor
+                                  being retired
+``host_flush``             1      ``CTRL.FLUSH``, a flush runs
+``host_synd_receiving``    1      a syndrome packet is partly received
+``host_soft_receiving``    1      a soft record is partly received, or ended less than
+                                  three cycles ago
+=========================  =====  ====================================================
+
+The host takes ``ENABLE``'s gate of a syndrome packet from
+``host_fifo_count`` and ``seq_rec_waiting``, and idle from its own inputs,
+``order_rec_count`` and ``seq_busy``. ``STATUS.BUSY`` is ``seq_busy`` or
+``seq_job_held``, because a job enters the core once it is paired. A record
+leaves ``seq_rec_waiting`` in the cycle the sequencer decides to retire it
+against an empty FIFO, and otherwise from its command on, so that a disabled
+block refuses a packet for a record that is being retired. The host takes a
+result's length from ``cfg_corr_beats`` as it was in the last cycle before
 ``out_res_valid`` rose, because a commit can run while a result waits in the
 output unit.
+
+While ``ENABLE`` is 0 and no packet is partly received, the sequencer also
+compares a ready record with an empty FIFO. Nothing matches, so the record
+gets an ``UNPAIRED_SOFT`` command at once, also a record that was already
+held when ``ENABLE`` was cleared. A packet whose first beat was taken before
+that cycle is partly received, and the record then waits for it as usual.
+
+Flush
+~~~~~
+
+``host_flush`` is set by the ``CTRL`` write that starts a flush and cleared
+at the end of the first cycle in which the block is empty (idle but for the
+flush itself). ``STATUS.IDLE`` is that empty state with ``host_flush``
+at 0, so a commit or a CFG write is refused while a flush runs. The flush
+walks in three steps:
+
+- Both ``tready`` are 0 from the first cycle of ``host_flush``. In that
+  cycle a packet in progress is pushed into the FIFO with a short length
+  error, and a record in progress gets ``host_soft_done`` with a short
+  error, each with the tag of its first beat. Either counts in its counter
+  then.
+- Pairing goes on as usual. Since the inputs are closed, every record is
+  either paired or retired against the FIFO, empty or not.
+- Once no input is open and ``order_rec_count`` is 0, the sequencer retires
+  the oldest packet with an ``UNPAIRED_SYND`` command, one packet per
+  command, until the FIFO is empty.
+
+No record is left when the packets are retired, so the flush needs no step
+of its own for records. The flush ends once the last command has been taken
+and the result has left the core, so the result buffer and the output unit
+may still hold results then.
