@@ -736,6 +736,9 @@ and they stay unchanged while it is 0.
 
 Elimination chain. Pivot k sits at stage k, because stages fill in order,
 so a tag bit k names pivot k. Stage contents stay until the next clear.
+A stage holds its pivot's vector, tag, column and cost, and its check as an
+8-bit index, the lowest set bit of the vector at capture. A passing beat is
+reduced when its bit at that index is 1.
 
 =======================  =====  ======================================================
 signal                   width  meaning

@@ -30,7 +30,7 @@ module ajk_osd_elim_stage #(
     output wire                stage_capture,
     output wire                stage_pivot_valid,
     output wire [MAX_ROWS-1:0] stage_pivot_vec,
-    output wire [MAX_ROWS-1:0] stage_pivot_check,
+    output wire [         7:0] stage_pivot_check,
     output wire [     STAGE:0] stage_pivot_tag,
     output wire [         8:0] stage_pivot_col,
     output wire [         7:0] stage_pivot_cost
@@ -40,10 +40,11 @@ module ajk_osd_elim_stage #(
 
     localparam integer COLS_W = AJK_OSD_COLS_W;
     localparam integer COST_W = AJK_OSD_COST_W;
+    localparam integer CHECK_W = AJK_OSD_ROWS_W;
 
     reg                 elim_pivot_valid_q;
     reg  [MAX_ROWS-1:0] elim_pivot_vec_q;
-    reg  [MAX_ROWS-1:0] elim_pivot_check_q;
+    reg  [ CHECK_W-1:0] elim_pivot_check_q;  // index of the pivot's lowest set bit
     reg  [     STAGE:0] elim_pivot_tag_q;
     reg  [  COLS_W-1:0] elim_pivot_col_q;
     reg  [  COST_W-1:0] elim_pivot_cost_q;
@@ -65,9 +66,23 @@ module ajk_osd_elim_stage #(
     endgenerate
 
     // REDUCTION AND CAPTURE
-    wire elim_stage_hit = elim_pivot_valid_q && (|(stage_in_vec & elim_pivot_check_q));
+    // The vector is padded to the index range, so that every index selects a bit.
+    wire [(1 << CHECK_W)-1:0] elim_stage_in_span = {{((1 << CHECK_W) - MAX_ROWS) {1'b0}}, stage_in_vec};
+    wire elim_stage_hit = elim_pivot_valid_q && elim_stage_in_span[elim_pivot_check_q];
     wire elim_stage_take = stage_in_valid && !stage_in_synd && !elim_pivot_valid_q && (|stage_in_vec);
     wire [MAX_ROWS-1:0] elim_stage_lowest = stage_in_vec & ((~stage_in_vec) + {{(MAX_ROWS - 1) {1'b0}}, 1'b1});
+
+    // LOWEST SET BIT INDEX
+    reg     [CHECK_W-1:0] elim_stage_lowest_index;
+    integer               lowest_bit;
+
+    always @(*) begin
+        elim_stage_lowest_index = {CHECK_W{1'b0}};
+        for (lowest_bit = 0; lowest_bit < MAX_ROWS; lowest_bit = lowest_bit + 1) begin
+            elim_stage_lowest_index = elim_stage_lowest_index |
+                ({CHECK_W{elim_stage_lowest[lowest_bit]}} & lowest_bit[CHECK_W-1:0]);
+        end
+    end
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -82,7 +97,7 @@ module ajk_osd_elim_stage #(
     always @(posedge clk) begin
         if (elim_stage_take) begin
             elim_pivot_vec_q   <= stage_in_vec;
-            elim_pivot_check_q <= elim_stage_lowest;
+            elim_pivot_check_q <= elim_stage_lowest_index;
             elim_pivot_tag_q   <= elim_stage_tag_wide | elim_stage_own_bit;
             elim_pivot_col_q   <= stage_in_index;
             elim_pivot_cost_q  <= stage_in_cost;

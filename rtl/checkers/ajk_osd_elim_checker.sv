@@ -23,7 +23,7 @@ module ajk_osd_elim_checker #(
     input logic [MAX_ROWS-1:0]            elim_stage_in_synd,
     input logic [MAX_ROWS-1:0]            elim_capture,
     input logic [MAX_ROWS*MAX_ROWS-1:0]   elim_pivot_vec,
-    input logic [MAX_ROWS*MAX_ROWS-1:0]   elim_pivot_check,
+    input logic [MAX_ROWS*8-1:0]          elim_pivot_check,
     input logic [MAX_ROWS*(MAX_ROWS+1)/2-1:0] elim_pivot_tag
 );
 
@@ -34,7 +34,13 @@ module ajk_osd_elim_checker #(
         return stage * (stage + 1) / 2;
     endfunction
 
+    function automatic logic [MAX_ROWS-1:0] check_mask(logic [7:0] check);
+        check_mask = '0;
+        if (int'(check) < MAX_ROWS) check_mask[check] = 1'b1;
+    endfunction
+
     // CHECKS OF EARLIER PIVOTS
+    // A stage keeps its check as an index, widened here to a one-hot mask.
     logic [MAX_ROWS-1:0] earlier_checks[MAX_ROWS+1];
     logic [MAX_ROWS-1:0] all_checks;
 
@@ -42,7 +48,7 @@ module ajk_osd_elim_checker #(
         earlier_checks[0] = '0;
         for (int k = 0; k < MAX_ROWS; k++) begin
             earlier_checks[k+1] = earlier_checks[k] |
-                (elim_stage_valid[k] ? elim_pivot_check[MAX_ROWS*k+:MAX_ROWS] : '0);
+                (elim_stage_valid[k] ? check_mask(elim_pivot_check[8*k+:8]) : '0);
         end
         all_checks = earlier_checks[MAX_ROWS];
     end
@@ -50,26 +56,28 @@ module ajk_osd_elim_checker #(
     // PIVOT INVARIANTS
     for (genvar k = 0; k < MAX_ROWS; k++) begin : g_stage
         logic [MAX_ROWS-1:0] pivot_vec;
-        logic [MAX_ROWS-1:0] pivot_check;
+        logic [         7:0] pivot_check;
+        logic [MAX_ROWS-1:0] pivot_mask;
         logic                pivot_own_tag;
 
         assign pivot_vec     = elim_pivot_vec[MAX_ROWS*k+:MAX_ROWS];
-        assign pivot_check   = elim_pivot_check[MAX_ROWS*k+:MAX_ROWS];
+        assign pivot_check   = elim_pivot_check[8*k+:8];
+        assign pivot_mask    = check_mask(pivot_check);
         assign pivot_own_tag = elim_pivot_tag[tag_base(k)+k];
 
-        a_check_onehot :
+        a_check_in_range :
         assert property (@(posedge clk) disable iff (!rst_n)
-            elim_stage_valid[k] |-> $onehot(pivot_check))
-        else $error("elim: pivot %0d check is not one-hot", k);
+            elim_stage_valid[k] |-> int'(pivot_check) < MAX_ROWS)
+        else $error("elim: pivot %0d check %0d is past the last row", k, pivot_check);
 
         a_pivot_at_check :
         assert property (@(posedge clk) disable iff (!rst_n)
-            elim_stage_valid[k] |-> (pivot_vec & pivot_check) != '0)
+            elim_stage_valid[k] |-> (pivot_vec & pivot_mask) != '0)
         else $error("elim: pivot %0d is 0 at its own check", k);
 
         a_check_lowest :
         assert property (@(posedge clk) disable iff (!rst_n)
-            elim_stage_valid[k] |-> (pivot_vec & (pivot_check - 1'b1)) == '0)
+            elim_stage_valid[k] |-> (pivot_vec & (pivot_mask - 1'b1)) == '0)
         else $error("elim: pivot %0d check is not its lowest set bit", k);
 
         a_echelon :
