@@ -504,6 +504,25 @@ test starts the design from a random state and runs in both builds,
 32, ``MAX_SINGLES`` = 8, ``MAX_LAMBDA`` = 4), unless its row in
 ``dv/osd/tests.list`` names one.
 
+The flush tests, ``disabled_record_retired`` and ``random_traffic_flush``
+run in ``osd_small`` only. A flush, pairing and the ``ENABLE`` rules do not
+depend on the sizes, and a job decodes there in a few hundred cycles, which
+keeps the CI run within its budget. In ``make test`` (``osd-test``) each of
+the nine flush and disabled-record tests simulates 2,000 to 6,400 cycles,
+and ``random_traffic_flush`` about 11,000.
+
+The scoreboard applies a flush on the cycle of the write's response. It
+closes a packet or record in progress as short with the tag of its first
+beat, pairs by the usual rules and retires what is left, packets first.
+While ``ENABLE`` is 0 it retires a complete record that meets an empty FIFO
+at once, unless a syndrome packet is partly received, and it does so from
+the cycle in which the write that clears ``ENABLE`` is issued. A beat taken
+between the write's response and the last ``CTRL`` read that still saw
+``FLUSH`` at 1 fails the test. Each flush test also checks the errors and
+tags of its results, in order, against a list written from the interface
+apart from the scoreboard. A round behind three held jobs keeps the core
+busy, so that the flush must still run while a beat is offered.
+
 Three more benches cover what the ports show least:
 
 - ``dv/unit/osd_elim`` drives the elimination chain alone with random
@@ -567,13 +586,38 @@ Three more benches cover what the ports show least:
        while results wait
      - ``output_backpressure``
    * - ``ENABLE`` cleared between the two packets of a job and inside each
-       packet, then a reconfiguration; a lone record while disabled
+       packet, then a reconfiguration; a lone record retired when ``ENABLE``
+       is cleared
      - ``enable_between_packets``, ``enable_orphan_record``
+   * - records taken while disabled without a stall and retired at once,
+       long and short ones included; a record kept while a packet is partly
+       received; a later job of a retired record's tag
+     - ``disabled_record_retired``
+   * - flush of a lone packet, a lone record, a packet and a record partly
+       received, each behind held results and alone, with the next job's
+       packet or a stray record offered while it runs; results, order,
+       tags and counters
+     - ``flush_lone_packet``, ``flush_lone_record``,
+       ``flush_partial_packet``, ``flush_partial_record``
+   * - flush with the result stream held, two lone packets, a partial packet
+       and a partial record, nothing lost
+     - ``flush_backpressure``
+   * - ``FLUSH`` refused while enabled and together with ``ENABLE``; a second
+       ``FLUSH``, ``ENABLE``, a CFG write and ``CTRL`` = 0 while a flush runs
+     - ``flush_refused``
+   * - reset in a flush, then every port in the first cycle after it
+     - ``flush_reset``
+   * - drain of a block alone with a packet whose record was lost; a stale
+       record after a flush, then a job of its tag; drains at random points
+       in random traffic
+     - ``enable_orphan_packet``, ``flush_stale_record``, ``random_traffic``,
+       ``random_traffic_flush``
    * - input gaps, records ahead of their packets
      - ``input_gaps``
    * - reset in mid-job, inside a packet on each input, inside a result and
-       a commit, with accesses in the first cycle after it; a reset of each
-       block alone behind the decoder
+       a commit, with accesses in the first cycle after it (a record taken
+       then is closed by a flush); a reset of each block alone behind the
+       decoder
      - ``reset_mid_job``, ``random_traffic``, the chained test
    * - the drain procedure behind the decoder after a reset of either block
        alone and with the FIFO full and the result stream held, then jobs
@@ -582,6 +626,26 @@ Three more benches cover what the ports show least:
    * - latency, sustained interval and bypass against the interface's
        budgets, the latency at 144 × 288
      - ``latency``, ``interval``, ``bypass_latency``, ``latency_max``
+
+The interface leaves four points open, and the tests take them as
+follows:
+
+- A disabled block compares a complete record some cycles after its
+  ``tlast``, and the interface gives no bound. Until then the record counts
+  as waiting, so the rule of Enable, idle and flow control lets a syndrome
+  packet offered in that window in, and the record then waits for it. This
+  case is not tested. A flush round offers either a packet or a record,
+  never both, and a record offered in the first cycle after reset is held
+  after its first beat.
+- The conflict row for ``ENABLE`` cleared with a lone record held says that
+  the next packet is accepted. With the core free the record is retired
+  when ``ENABLE`` clears, as the section's text says, and
+  ``enable_orphan_record`` follows the text.
+- A result retired before any commit is expected with no correction beats,
+  from the reset value of ``GEOMETRY`` (``flush_reset``, ``reset_mid_job``).
+- A flush closes a packet in progress as short even when it already has its
+  full length (``flush_partial_packet`` in ``osd_small``, where the held
+  syndrome packet is a long one of a one-beat geometry).
 
 The post-processor's 30 mutant rows (M49 to M78) run in ``make mutants``
 against the tests their rows name, in the ``osd_small`` build. Five survive
