@@ -1,4 +1,8 @@
 // Codes that the tests decode. Priors are in eighths: 37 is about p = 0.01.
+// Cluster codes that stand for real codes carry the counting numbers of the algorithm notes, in
+// sixteenths: with T same-row types over every check, W_REM = 1/(2T) and W_PAIR = 1/T, halved
+// again for a self-mirror type. The two-row codes, the sixteen-type code and the cluster_weights
+// tests keep odd weights on purpose, to exercise the weighting arithmetic.
 
 class ajk_codes;
   // [[144,12,12]] bivariate bicycle code, A = x^3 + y + y^2, B = y^3 + x + x^2, with a third
@@ -29,7 +33,7 @@ class ajk_codes;
     c.add_slot(0, 1, 0, 1);
     c.add_slot(0, 1, 0, 3);
     c.add_slot(0, 2, 0, 0);
-    c.add_type(0, 0, 1, 2, 0, 1, 12, 10);
+    c.add_type(0, 0, 1, 2, 0, 1, 8, 16);
     c.set_priors(37);
     c.iter_cap = cap;
     return c;
@@ -47,8 +51,8 @@ class ajk_codes;
     c.add_slot(0, 1, 0, 1);
     c.add_slot(0, 1, 0, 2);
     c.add_slot(0, 2, 0, 0);
-    c.add_type(0, 0, 4, 5, 3, 4, 8, 16);
-    c.add_type(0, 0, 1, 2, 0, 1, 8, 16);
+    c.add_type(0, 0, 4, 5, 3, 4, 4, 8);
+    c.add_type(0, 0, 1, 2, 0, 1, 4, 8);
     c.set_priors(37);
     c.iter_cap = cap;
     return c;
@@ -67,9 +71,9 @@ class ajk_codes;
     c.add_slot(0, 1, 0, 2);
     c.add_slot(0, 1, 6, 1);
     c.add_slot(0, 2, 0, 0);
-    c.add_type(0, 0, 1, 2, 0, 1, 8, 16);
-    c.add_type(0, 0, 2, 4, 0, 3, 8, 16);
-    c.add_type(0, 0, 4, 5, 5, 3, 8, 16);
+    c.add_type(0, 0, 1, 2, 0, 1, 3, 5);  // nearest sixteenths of 1/6 and 1/3
+    c.add_type(0, 0, 2, 4, 0, 3, 3, 5);
+    c.add_type(0, 0, 4, 5, 5, 3, 3, 5);
     c.set_priors(37);
     c.iter_cap = cap;
     return c;
@@ -89,10 +93,10 @@ class ajk_codes;
     c.add_slot(0, 1, 0, 3);
     c.add_slot(0, 1, 6, 0);
     c.add_slot(0, 2, 0, 0);
-    c.add_type(0, 0, 1, 2, 0, 1, 8, 16);
-    c.add_type(0, 0, 3, 4, 4, 3, 4, 8);
-    c.add_type(0, 0, 3, 5, 5, 3, 4, 8);
-    c.add_type(0, 0, 4, 5, 5, 4, 4, 8);
+    c.add_type(0, 0, 1, 2, 0, 1, 2, 4);
+    c.add_type(0, 0, 3, 4, 4, 3, 1, 2);
+    c.add_type(0, 0, 3, 5, 5, 3, 1, 2);
+    c.add_type(0, 0, 4, 5, 5, 4, 1, 2);
     c.set_priors(37);
     c.iter_cap = cap;
     return c;
@@ -210,7 +214,7 @@ class ajk_codes;
     c.add_slot(0, 1, 0, 1);
     c.add_slot(0, 1, 0, 2);
     c.add_slot(0, 2, 0, 0);
-    c.add_type(0, 0, 1, 0, 0, 1, 8, 6);
+    c.add_type(0, 0, 1, 0, 0, 1, 4, 8);
     c.set_priors(37);
     c.iter_cap = cap;
     return c;
@@ -266,7 +270,7 @@ class ajk_codes;
     c.add_slot(0, 1, 0, 0);
     c.add_slot(0, 1, 5, 1);
     c.add_slot(0, 1, 7, 3);
-    if (with_type) c.add_type(0, 0, 1, 2, 0, 1, 12, 10);
+    if (with_type) c.add_type(0, 0, 1, 2, 0, 1, 8, 16);
     c.set_priors(37);
     c.iter_cap = cap;
     return c;
