@@ -6,6 +6,9 @@ rtl/ajk_shift.v
 rtl/ajk_reset_sync.v
 rtl/ajk_ram_sp.v
 rtl/ajk_host_regs.v
+rtl/ajk_host_commit_rules.v
+rtl/ajk_host_commit_passes.v
+rtl/ajk_host_commit_shifts.v
 rtl/ajk_host_commit.v
 rtl/ajk_host_input.v
 rtl/ajk_host_output.v
