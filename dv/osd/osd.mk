@@ -13,7 +13,7 @@ lint: osd-lint
 elab: osd-elab
 
 osd-lint:
-	@$(MAKE) --no-print-directory -f Makefile -j$(JOBS) $(addprefix osd-lint-verilator-,$(OSD_BUILDS)) \
+	@$(MAKE) --no-print-directory -f Makefile $(SUB_JOBS) $(addprefix osd-lint-verilator-,$(OSD_BUILDS)) \
 	  $(addprefix osd-lint-slang-,$(OSD_BUILDS))
 	@echo "lint: Verilator and slang clean on $(OSD_BUILDS)"
 
@@ -26,7 +26,7 @@ osd-lint-slang-%:
 	  echo "lint slang $*: clean"
 
 osd-elab:
-	@$(MAKE) --no-print-directory -f Makefile -j$(JOBS) $(addprefix osd-elab-,$(OSD_BUILDS))
+	@$(MAKE) --no-print-directory -f Makefile $(SUB_JOBS) $(addprefix osd-elab-,$(OSD_BUILDS))
 
 osd-elab-%:
 	@mkdir -p $(BUILD)/elab
@@ -73,30 +73,34 @@ osd_sim = $(SIM) -f $(OSD_RTL_F) -f $(OSD_CHECKERS_F) -f $(OSD_TB_F) $(OSD_MODEL
 
 $(OSD_TEST_DIR)/%.status:
 	@mkdir -p $(@D)
-	@start=$$(date +%s); \
-	timeout $(OSD_TEST_TIMEOUT) $(call osd_sim,$(call osd_test,$*),$(call osd_seed,$*),$(call osd_build,$*)) \
+	@$(TIMED) $(OSD_TEST_DIR)/$*.time timeout $(OSD_TEST_TIMEOUT) \
+	  $(call osd_sim,$(call osd_test,$*),$(call osd_seed,$*),$(call osd_build,$*)) \
 	  > $(OSD_TEST_DIR)/$*.log 2>&1; \
 	status=$$?; \
 	if [ $$status -eq 124 ]; then echo "wall-clock limit of $(OSD_TEST_TIMEOUT) s" >> $(OSD_TEST_DIR)/$*.log; fi; \
 	if [ $$status -eq 0 ] && grep -q "^TEST PASSED $(call osd_test,$*)$$" $(OSD_TEST_DIR)/$*.log; \
 	then echo pass > $@; else echo fail > $@; fi; \
 	grep "^FIGURE " $(OSD_TEST_DIR)/$*.log | sed "s|^|$* |"; \
-	echo "$* $$(cat $@) in $$(( $$(date +%s) - start )) s"
+	echo "$* $$(cat $@) in $(call cpu_seconds,$(OSD_TEST_DIR)/$*.time)"
 
-.PHONY: osd-test osd-run
+.PHONY: osd-test osd-runs osd-run
 
 test: osd-test
 
-osd-test:
+# The runs never fail the call, so that a target ordered after them runs either way. osd-test
+# judges them.
+osd-runs:
 	@rm -rf $(OSD_TEST_DIR)
 	@mkdir -p $(OSD_TEST_DIR)
+	@$(MAKE) --no-print-directory -k $(SUB_JOBS) \
+	  $(addprefix $(OSD_TEST_DIR)/,$(addsuffix .status,$(OSD_RUNS))) || true
+
+osd-test: osd-runs
 	@rows=$$(grep -v '^[[:space:]]*#' $(OSD_TEST_LIST) | grep -c '[^[:space:]]'); \
 	if [ "$$rows" != "$(words $(OSD_ROWS))" ] || [ "$$rows" = 0 ]; then \
 	  echo "$(OSD_TEST_LIST): $(words $(OSD_ROWS)) of $$rows rows parsed"; exit 1; fi
 	@bad="$(filter-out $(addsuffix /%,$(OSD_BUILDS)),$(OSD_RUNS))"; \
 	if [ -n "$$bad" ]; then echo "$(OSD_TEST_LIST): unknown build in $$bad"; exit 1; fi
-	@$(MAKE) --no-print-directory -k -j$(JOBS) \
-	  $(addprefix $(OSD_TEST_DIR)/,$(addsuffix .status,$(OSD_RUNS))) || true
 	@passed=0; failed=0; known=0; \
 	for run in $(foreach r,$(OSD_RUNS),$(r):$(OSD_KNOWN_$(notdir $(r)))); do \
 	  name=$${run%%:*}; flag=$${run##*:}; \
@@ -110,7 +114,7 @@ osd-test:
 	  else failed=$$((failed + 1)); echo "FAILED $$name ($(OSD_TEST_DIR)/$$name.log)"; fi; \
 	done; \
 	echo "post-processor: $$known known issues failed"; \
-	echo "post-processor: $$passed passed, $$failed failed"; \
+	echo "post-processor: $$passed passed, $$failed failed in $(call cpu_total,$(OSD_TEST_DIR))"; \
 	[ $$failed -eq 0 ]
 
 # One test by hand: make osd-run TEST=reg_access SEED=1 OSD_BUILD=osd

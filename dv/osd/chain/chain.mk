@@ -19,12 +19,12 @@ test: test-chain
 
 test-chain:
 	@mkdir -p $(CHAIN_BUILD)
-	@start=$$(date +%s); \
-	timeout $(CHAIN_TIMEOUT) $(CHAIN_SIM) --seed $(CHAIN_SEED) +seed=$(CHAIN_SEED) > $(CHAIN_BUILD)/chain.log 2>&1; \
+	@$(TIMED) $(CHAIN_BUILD)/chain.time timeout $(CHAIN_TIMEOUT) $(CHAIN_SIM) --seed $(CHAIN_SEED) +seed=$(CHAIN_SEED) \
+	  > $(CHAIN_BUILD)/chain.log 2>&1; \
 	status=$$?; \
 	grep -h '^[0-9]* passed, [0-9]* failed$$' $(CHAIN_BUILD)/chain.log; \
 	if [ $$status -eq 0 ] && grep -q '^TEST PASSED chain$$' $(CHAIN_BUILD)/chain.log; then \
-	  echo "chain: pass in $$(( $$(date +%s) - start )) s"; \
+	  echo "chain: pass in $(call cpu_seconds,$(CHAIN_BUILD)/chain.time)"; \
 	else \
 	  grep -h 'ERROR\|FAIL' $(CHAIN_BUILD)/chain.log | head -n 20; \
 	  echo "chain: fail with status $$status, see $(CHAIN_BUILD)/chain.log"; exit 1; \

@@ -27,7 +27,8 @@ test-clu:
 	  name=$${run%%:*}; seed=$${run##*:}; log=$(CLU_BUILD)/$${name}_e$$engines.log; \
 	  extra=""; \
 	  if [ "$$name" = random_state ]; then extra="$(call SIM_RANDOM_STATE,$$seed,ajk_clu)"; fi; \
-	  $(CLU_SIM) --seed $$seed +seed=$$seed $(call SIM_PARAM,CLU_ENGINES=$$engines) $$extra > $$log 2>&1; \
+	  $(TIMED) $${log%.log}.time $(CLU_SIM) --seed $$seed +seed=$$seed $(call SIM_PARAM,CLU_ENGINES=$$engines) $$extra \
+	    > $$log 2>&1; \
 	  status=$$?; \
 	  run_passed=$$(grep -c '^PASS ' $$log); run_failed=$$(grep -c '^FAIL ' $$log); \
 	  passed=$$((passed + run_passed)); failed=$$((failed + run_failed)); \
@@ -38,5 +39,5 @@ test-clu:
 	  fi; \
 	done; \
 	done; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "clu: $$passed passed, $$failed failed in $(call cpu_total,$(CLU_BUILD))"; \
 	[ $$failed -eq 0 ]

@@ -24,7 +24,8 @@ test-osd-elim:
 	  log=$(OSD_ELIM_BUILD)/$$name.log; extra=""; \
 	  case $$name in random_state*) extra="$(call SIM_RANDOM_STATE,$$seed,ajk_osd_elim)";; esac; \
 	  case $$name in early_rows_change*) extra="$(OSD_ELIM_EARLY_ARGS)";; esac; \
-	  $(OSD_ELIM_SIM) --seed $$seed +seed=$$seed $(call SIM_PARAM,MAX_ROWS=$$rows) $$extra > $$log 2>&1; \
+	  $(TIMED) $${log%.log}.time $(OSD_ELIM_SIM) --seed $$seed +seed=$$seed $(call SIM_PARAM,MAX_ROWS=$$rows) $$extra \
+	    > $$log 2>&1; \
 	  status=$$?; \
 	  run_passed=$$(grep -c '^PASS ' $$log); run_failed=$$(grep -c '^FAIL ' $$log); \
 	  passed=$$((passed + run_passed)); failed=$$((failed + run_failed)); \
@@ -34,5 +35,5 @@ test-osd-elim:
 	    failed=$$((failed + 1)); \
 	  fi; \
 	done; \
-	echo "osd_elim: $$passed passed, $$failed failed"; \
+	echo "osd_elim: $$passed passed, $$failed failed in $(call cpu_total,$(OSD_ELIM_BUILD))"; \
 	[ $$failed -eq 0 ]
