@@ -42,7 +42,7 @@ model-accuracy: $(MODEL_BUILD)/accuracy
 # fail and plain BP decodes. Neither runs in CI.
 SWEEP_CASE    ?= cluster_two_types
 SWEEP_RATE    ?= 0.008
-SWEEP_WEIGHTS ?= 8/16 6/12 5/10 4/8 3/6 2/4 4/16 4/12 4/4 6/8 2/8
+SWEEP_WEIGHTS ?= 8/16 7/14 6/12 5/10 4/8 3/6 2/4 4/16 4/12 4/4 6/8 6/6 6/4 7/6 7/4 5/4
 TRACE_SKIP    ?= 0
 
 .PHONY: accuracy-sweep accuracy-trace
