@@ -3,43 +3,43 @@
 module ajk_cnu #(
     parameter integer LANES = 121
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // READ BEATS
-    input  wire                msg_beat_valid,
-    input  wire [LANES*17-1:0] msg_beat_post,
-    input  wire [LANES*10-1:0] msg_beat_old0,
-    input  wire [35:0]         msg_beat_tag,
-    input  wire [LANES-1:0]    msg_beat_syndrome,
+    input wire                msg_beat_valid,
+    input wire [LANES*17-1:0] msg_beat_post,
+    input wire [LANES*10-1:0] msg_beat_old0,
+    input wire [        35:0] msg_beat_tag,
+    input wire [   LANES-1:0] msg_beat_syndrome,
 
     // EMIT BEATS
-    output reg                 cnu_em_valid,
-    output reg  [LANES*10-1:0] cnu_em_new,
-    output reg  [LANES*10-1:0] cnu_em_old,
-    output reg  [7:0]          cnu_em_entry,
-    output reg  [2:0]          cnu_em_post_word,
-    output reg  [6:0]          cnu_em_group_rot,
-    output reg  [3:0]          cnu_em_lane_rot,
-    output reg                 cnu_em_pass_last,
+    output reg                cnu_em_valid,
+    output reg [LANES*10-1:0] cnu_em_new,
+    output reg [LANES*10-1:0] cnu_em_old,
+    output reg [         7:0] cnu_em_entry,
+    output reg [         2:0] cnu_em_post_word,
+    output reg [         6:0] cnu_em_group_rot,
+    output reg [         3:0] cnu_em_lane_rot,
+    output reg                cnu_em_pass_last,
 
-    output wire                cnu_idle
+    output wire cnu_idle
 );
 
-`include "ajk_defs.vh"
+    `include "ajk_defs.vh"
 
-    localparam integer LLR_W   = AJK_LLR_W;
-    localparam integer MAG_W   = AJK_LLR_W - 1;
-    localparam integer POST_W  = AJK_POST_W;
-    localparam integer SLOT_W  = AJK_SLOT_W;
-    localparam integer SLOTS   = AJK_MAX_SLOTS;
-    localparam integer WORDS   = 2;                  // one word collecting, one emitting
+    localparam integer LLR_W = AJK_LLR_W;
+    localparam integer MAG_W = AJK_LLR_W - 1;
+    localparam integer POST_W = AJK_POST_W;
+    localparam integer SLOT_W = AJK_SLOT_W;
+    localparam integer SLOTS = AJK_MAX_SLOTS;
+    localparam integer WORDS = 2;  // one word collecting, one emitting
     localparam integer ENTRIES = WORDS * SLOTS;
-    localparam integer MSG_W   = LANES * LLR_W;
-    localparam integer WB_W    = AJK_ENTRY_W + AJK_PWORD_W + AJK_GROT_W + AJK_ROT_W;
+    localparam integer MSG_W = LANES * LLR_W;
+    localparam integer WB_W = AJK_ENTRY_W + AJK_PWORD_W + AJK_GROT_W + AJK_ROT_W;
 
-    localparam [POST_W:0]         EXT_MAX = AJK_LLR_MAX[POST_W:0];
-    localparam [MAG_W-1:0]        MAG_MAX = AJK_LLR_MAX[MAG_W-1:0];
+    localparam [POST_W:0] EXT_MAX = AJK_LLR_MAX[POST_W:0];
+    localparam [MAG_W-1:0] MAG_MAX = AJK_LLR_MAX[MAG_W-1:0];
 
     genvar lane;
     genvar word;
@@ -47,24 +47,25 @@ module ajk_cnu #(
     genvar op;
 
     // BEAT DECODE
-    wire                   cnu_plain_in;
-    wire [SLOT_W-1:0]      cnu_slot_in;
-    wire                   cnu_first_in;
-    wire                   cnu_last_in;
-    wire                   cnu_pass_last_in;
-    wire [WB_W-1:0]        cnu_wb_in;
-    wire                   cnu_unused_tag;
+    wire              cnu_plain_in;
+    wire [SLOT_W-1:0] cnu_slot_in;
+    wire              cnu_first_in;
+    wire              cnu_last_in;
+    wire              cnu_pass_last_in;
+    wire [  WB_W-1:0] cnu_wb_in;
+    wire              cnu_unused_tag;
 
-    assign cnu_plain_in     = msg_beat_valid &&
-                              (msg_beat_tag[AJK_TAG_KIND_LSB+:2] == AJK_KIND_PLAIN);
-    assign cnu_slot_in      = msg_beat_tag[AJK_TAG_SLOT_LSB+:SLOT_W];
-    assign cnu_first_in     = msg_beat_tag[AJK_TAG_FIRST];
-    assign cnu_last_in      = msg_beat_tag[AJK_TAG_LAST];
+    assign cnu_plain_in = msg_beat_valid && (msg_beat_tag[AJK_TAG_KIND_LSB+:2] == AJK_KIND_PLAIN);
+    assign cnu_slot_in = msg_beat_tag[AJK_TAG_SLOT_LSB+:SLOT_W];
+    assign cnu_first_in = msg_beat_tag[AJK_TAG_FIRST];
+    assign cnu_last_in = msg_beat_tag[AJK_TAG_LAST];
     assign cnu_pass_last_in = msg_beat_tag[AJK_TAG_PASS_LAST];
-    assign cnu_wb_in        = {msg_beat_tag[AJK_TAG_ENTRY_LSB+:AJK_ENTRY_W],
-                               msg_beat_tag[AJK_TAG_PWORD_LSB+:AJK_PWORD_W],
-                               msg_beat_tag[AJK_TAG_GROT_LSB+:AJK_GROT_W],
-                               msg_beat_tag[AJK_TAG_LROT_LSB+:AJK_ROT_W]};
+    assign cnu_wb_in = {
+        msg_beat_tag[AJK_TAG_ENTRY_LSB+:AJK_ENTRY_W],
+        msg_beat_tag[AJK_TAG_PWORD_LSB+:AJK_PWORD_W],
+        msg_beat_tag[AJK_TAG_GROT_LSB+:AJK_GROT_W],
+        msg_beat_tag[AJK_TAG_LROT_LSB+:AJK_ROT_W]
+    };
 
     // Side, check word and cluster pass only matter to the cluster unit.
     assign cnu_unused_tag   = ^{msg_beat_tag[AJK_TAG_SIDE],
@@ -78,34 +79,34 @@ module ajk_cnu #(
     // message here lies in [-511, 511]. Both differences are formed at once to
     // keep the negation off the input path, which runs straight from the ports
     // and relies on the message unit driving its read beats from flops.
-    wire [MSG_W-1:0]       cnu_v_in;
+    wire [MSG_W-1:0] cnu_v_in;
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_ext
             wire [POST_W-1:0] post = msg_beat_post[lane*POST_W+:POST_W];
-            wire [LLR_W-1:0]  old  = msg_beat_old0[lane*LLR_W+:LLR_W];
-            wire [POST_W:0]   post_ext = {post[POST_W-1], post};
-            wire [POST_W:0]   old_ext  = {{(POST_W - LLR_W + 1) {old[LLR_W-1]}}, old};
-            wire [POST_W:0]   up       = post_ext - old_ext;
-            wire [POST_W:0]   down     = old_ext - post_ext;
+            wire [ LLR_W-1:0] old = msg_beat_old0[lane*LLR_W+:LLR_W];
+            wire [  POST_W:0] post_ext = {post[POST_W-1], post};
+            wire [  POST_W:0] old_ext = {{(POST_W - LLR_W + 1) {old[LLR_W-1]}}, old};
+            wire [  POST_W:0] up = post_ext - old_ext;
+            wire [  POST_W:0] down = old_ext - post_ext;
             wire              negative = up[POST_W];
-            wire [POST_W:0]   distance = negative ? down : up;
+            wire [  POST_W:0] distance = negative ? down : up;
 
-            assign cnu_v_in[lane*LLR_W+:LLR_W] = {negative,
-                                                  (distance > EXT_MAX) ? MAG_MAX :
-                                                                         distance[MAG_W-1:0]};
+            assign cnu_v_in[lane*LLR_W+:LLR_W] = {
+                negative, (distance > EXT_MAX) ? MAG_MAX : distance[MAG_W-1:0]
+            };
         end
     endgenerate
 
-    reg                    cnu_valid_ext;
-    reg  [SLOT_W-1:0]      cnu_slot_ext;
-    reg                    cnu_first_ext;
-    reg                    cnu_last_ext;
-    reg                    cnu_pass_last_ext;
-    reg  [WB_W-1:0]        cnu_wb_ext;
-    reg  [LANES-1:0]       cnu_syndrome_ext;
-    reg  [MSG_W-1:0]       cnu_v_ext;
-    reg  [MSG_W-1:0]       cnu_old_ext;
+    reg              cnu_valid_ext;
+    reg [SLOT_W-1:0] cnu_slot_ext;
+    reg              cnu_first_ext;
+    reg              cnu_last_ext;
+    reg              cnu_pass_last_ext;
+    reg [  WB_W-1:0] cnu_wb_ext;
+    reg [ LANES-1:0] cnu_syndrome_ext;
+    reg [ MSG_W-1:0] cnu_v_ext;
+    reg [ MSG_W-1:0] cnu_old_ext;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -135,8 +136,8 @@ module ajk_cnu #(
     end
 
     // COLLECT CONTROL
-    reg                    cnu_col_open;         // FIRST seen, LAST not yet
-    reg                    cnu_col_word;         // word buffer being collected
+    reg cnu_col_open;  // FIRST seen, LAST not yet
+    reg cnu_col_word;  // word buffer being collected
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -151,9 +152,9 @@ module ajk_cnu #(
     end
 
     // FORWARD RECURSION
-    reg  [MSG_W-1:0]       cnu_fwd_acc;          // fold of the slots before the one in EXT
-    wire [MSG_W-1:0]       cnu_fwd_next;
-    wire [MSG_W-1:0]       cnu_fwd_step;
+    reg  [MSG_W-1:0] cnu_fwd_acc;  // fold of the slots before the one in EXT
+    wire [MSG_W-1:0] cnu_fwd_next;
+    wire [MSG_W-1:0] cnu_fwd_step;
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_fwd
@@ -173,18 +174,17 @@ module ajk_cnu #(
     wire [ENTRIES*MSG_W-1:0] cnu_slot_v_all;
     wire [ENTRIES*MSG_W-1:0] cnu_slot_f_all;
     wire [ENTRIES*MSG_W-1:0] cnu_slot_old_all;
-    wire [ENTRIES*WB_W-1:0]  cnu_slot_wb_all;
+    wire [ ENTRIES*WB_W-1:0] cnu_slot_wb_all;
 
     generate
         for (word = 0; word < WORDS; word = word + 1) begin : g_word
             for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-                localparam integer      INDEX      = word * SLOTS + slot;
-                localparam [SLOT_W:0]   INDEX_BITS = INDEX[SLOT_W:0];
+                localparam integer INDEX = word * SLOTS + slot;
+                localparam [SLOT_W:0] INDEX_BITS = INDEX[SLOT_W:0];
 
-                wire                    write_en = cnu_valid_ext &&
-                                                   ({cnu_col_word, cnu_slot_ext} == INDEX_BITS);
-                reg  [MSG_W-1:0]        old_q;
-                reg  [WB_W-1:0]         wb_q;
+                wire write_en = cnu_valid_ext && ({cnu_col_word, cnu_slot_ext} == INDEX_BITS);
+                reg [MSG_W-1:0] old_q;
+                reg [WB_W-1:0] wb_q;
 
                 always @(posedge clk) begin
                     if (write_en) begin
@@ -219,13 +219,13 @@ module ajk_cnu #(
     endgenerate
 
     // EMIT CONTROL
-    reg                    cnu_emit_active;
-    reg                    cnu_emit_word;
-    reg  [SLOT_W-1:0]      cnu_emit_slot;
-    reg                    cnu_emit_first;       // slot d-1, backward fold still empty
-    reg                    cnu_emit_pass_last;
-    reg  [LANES-1:0]       cnu_emit_syndrome;
-    wire                   cnu_emit_start;
+    reg               cnu_emit_active;
+    reg               cnu_emit_word;
+    reg  [SLOT_W-1:0] cnu_emit_slot;
+    reg               cnu_emit_first;  // slot d-1, backward fold still empty
+    reg               cnu_emit_pass_last;
+    reg  [ LANES-1:0] cnu_emit_syndrome;
+    wire              cnu_emit_start;
 
     assign cnu_emit_start = cnu_valid_ext && cnu_last_ext;
 
@@ -258,12 +258,12 @@ module ajk_cnu #(
     end
 
     // SLOT READ STAGE
-    wire [SLOT_W:0]        cnu_emit_index;
-    wire [MSG_W-1:0]       cnu_v_mux;
-    wire [MSG_W-1:0]       cnu_f_mux;
-    wire [MSG_W-1:0]       cnu_old_mux;
-    wire [WB_W-1:0]        cnu_wb_mux;
-    wire [MSG_W-1:0]       cnu_fs_mux;
+    wire [ SLOT_W:0] cnu_emit_index;
+    wire [MSG_W-1:0] cnu_v_mux;
+    wire [MSG_W-1:0] cnu_f_mux;
+    wire [MSG_W-1:0] cnu_old_mux;
+    wire [ WB_W-1:0] cnu_wb_mux;
+    wire [MSG_W-1:0] cnu_fs_mux;
 
     assign cnu_emit_index = {cnu_emit_word, cnu_emit_slot};
     assign cnu_v_mux      = cnu_slot_v_all[cnu_emit_index*MSG_W+:MSG_W];
@@ -277,20 +277,21 @@ module ajk_cnu #(
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_sign_f
             wire [LLR_W-1:0] f = cnu_f_mux[lane*LLR_W+:LLR_W];
 
-            assign cnu_fs_mux[lane*LLR_W+:LLR_W] = {f[MAG_W] ^ cnu_emit_syndrome[lane],
-                                                    f[MAG_W-1:0]};
+            assign cnu_fs_mux[lane*LLR_W+:LLR_W] = {
+                f[MAG_W] ^ cnu_emit_syndrome[lane], f[MAG_W-1:0]
+            };
         end
     endgenerate
 
-    reg                    cnu_valid_rd;
-    reg                    cnu_f_empty_rd;
-    reg                    cnu_b_empty_rd;
-    reg                    cnu_pass_last_rd;
-    reg  [WB_W-1:0]        cnu_wb_rd;
-    reg  [LANES-1:0]       cnu_syndrome_rd;
-    reg  [MSG_W-1:0]       cnu_v_rd;
-    reg  [MSG_W-1:0]       cnu_fs_rd;
-    reg  [MSG_W-1:0]       cnu_old_rd;
+    reg             cnu_valid_rd;
+    reg             cnu_f_empty_rd;
+    reg             cnu_b_empty_rd;
+    reg             cnu_pass_last_rd;
+    reg [ WB_W-1:0] cnu_wb_rd;
+    reg [LANES-1:0] cnu_syndrome_rd;
+    reg [MSG_W-1:0] cnu_v_rd;
+    reg [MSG_W-1:0] cnu_fs_rd;
+    reg [MSG_W-1:0] cnu_old_rd;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -319,11 +320,11 @@ module ajk_cnu #(
     end
 
     // BACKWARD RECURSION AND COMBINE
-    reg  [MSG_W-1:0]       cnu_bwd_acc;          // fold of the slots after the one in RD
-    wire [MSG_W-1:0]       cnu_bwd_next;
-    wire [MSG_W-1:0]       cnu_bwd_step;
-    wire [MSG_W-1:0]       cnu_both;
-    wire [MSG_W-1:0]       cnu_new_mux;
+    reg  [MSG_W-1:0] cnu_bwd_acc;  // fold of the slots after the one in RD
+    wire [MSG_W-1:0] cnu_bwd_next;
+    wire [MSG_W-1:0] cnu_bwd_step;
+    wire [MSG_W-1:0] cnu_both;
+    wire [MSG_W-1:0] cnu_new_mux;
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_bwd
@@ -358,7 +359,7 @@ module ajk_cnu #(
     // for equality or a step of one, and the final subtraction of the loss
     // selects a precomputed decrement of the bits above the third. Together these keep
     // every long carry chain out of the recursions.
-    localparam integer LOW_W  = 5;
+    localparam integer LOW_W = 5;
     localparam integer HIGH_W = MAG_W - LOW_W;
 
     generate
@@ -369,42 +370,41 @@ module ajk_cnu #(
                                                       cnu_fs_rd[lane*LLR_W+:LLR_W];
                 wire [LLR_W-1:0]  box_b = (op == 0) ? cnu_v_ext[lane*LLR_W+:LLR_W] :
                                                       cnu_bwd_acc[lane*LLR_W+:LLR_W];
-                wire [MAG_W-1:0]  mag_a = box_a[MAG_W-1:0];
-                wire [MAG_W-1:0]  mag_b = box_b[MAG_W-1:0];
-                wire [LOW_W-1:0]  low_a = mag_a[LOW_W-1:0];
-                wire [LOW_W-1:0]  low_b = mag_b[LOW_W-1:0];
+                wire [MAG_W-1:0] mag_a = box_a[MAG_W-1:0];
+                wire [MAG_W-1:0] mag_b = box_b[MAG_W-1:0];
+                wire [LOW_W-1:0] low_a = mag_a[LOW_W-1:0];
+                wire [LOW_W-1:0] low_b = mag_b[LOW_W-1:0];
                 wire [HIGH_W-1:0] high_a = mag_a[MAG_W-1:LOW_W];
                 wire [HIGH_W-1:0] high_b = mag_b[MAG_W-1:LOW_W];
 
                 // low parts, bit LOW_W is the borrow or carry
-                wire [LOW_W:0]    low_a_minus_b = {1'b0, low_a} - {1'b0, low_b};
-                wire [LOW_W:0]    low_b_minus_a = {1'b0, low_b} - {1'b0, low_a};
-                wire [LOW_W:0]    low_sum = {1'b0, low_a} + {1'b0, low_b};
+                wire [LOW_W:0] low_a_minus_b = {1'b0, low_a} - {1'b0, low_b};
+                wire [LOW_W:0] low_b_minus_a = {1'b0, low_b} - {1'b0, low_a};
+                wire [LOW_W:0] low_sum = {1'b0, low_a} + {1'b0, low_b};
 
                 // high parts
-                wire              high_equal  = (high_a == high_b);
-                wire              high_a_next = ({1'b0, high_a} == {1'b0, high_b} + 1'b1);
-                wire              high_b_next = ({1'b0, high_b} == {1'b0, high_a} + 1'b1);
-                wire              high_a_less = (high_a < high_b);
-                wire              high_zero   = (high_a == {HIGH_W{1'b0}}) &&
-                                                (high_b == {HIGH_W{1'b0}});
+                wire high_equal = (high_a == high_b);
+                wire high_a_next = ({1'b0, high_a} == {1'b0, high_b} + 1'b1);
+                wire high_b_next = ({1'b0, high_b} == {1'b0, high_a} + 1'b1);
+                wire high_a_less = (high_a < high_b);
+                wire high_zero = (high_a == {HIGH_W{1'b0}}) && (high_b == {HIGH_W{1'b0}});
 
                 // order and distances below 32
-                wire              a_smaller = high_a_less || (high_equal && low_a_minus_b[LOW_W]);
-                wire              near_a_minus_b = low_a_minus_b[LOW_W] ? high_a_next : high_equal;
-                wire              near_b_minus_a = low_b_minus_a[LOW_W] ? high_b_next : high_equal;
-                wire [MAG_W-1:0]  mag_min = a_smaller ? mag_a : mag_b;
+                wire a_smaller = high_a_less || (high_equal && low_a_minus_b[LOW_W]);
+                wire near_a_minus_b = low_a_minus_b[LOW_W] ? high_a_next : high_equal;
+                wire near_b_minus_a = low_b_minus_a[LOW_W] ? high_b_next : high_equal;
+                wire [MAG_W-1:0] mag_min = a_smaller ? mag_a : mag_b;
                 wire [MAG_W-4:0]  top_min_less = a_smaller ? mag_a[MAG_W-1:3] - 1'b1 :
                                                              mag_b[MAG_W-1:3] - 1'b1;
 
                 // correction terms
-                wire [2:0]        corr_sum;
-                wire [2:0]        corr_a_minus_b;
-                wire [2:0]        corr_b_minus_a;
-                wire [2:0]        corr_diff;
-                wire [2:0]        loss;
-                wire [3:0]        low_out;
-                wire [MAG_W-1:0]  mag_out;
+                wire [2:0] corr_sum;
+                wire [2:0] corr_a_minus_b;
+                wire [2:0] corr_b_minus_a;
+                wire [2:0] corr_diff;
+                wire [2:0] loss;
+                wire [3:0] low_out;
+                wire [MAG_W-1:0] mag_out;
 
                 ajk_corr #(
                     .WIDTH(LOW_W + 1)
@@ -429,7 +429,7 @@ module ajk_cnu #(
 
                 assign corr_diff = near_a_minus_b ? corr_a_minus_b :
                                    near_b_minus_a ? corr_b_minus_a : 3'd0;
-                assign loss      = corr_diff - (high_zero ? corr_sum : 3'd0);
+                assign loss = corr_diff - (high_zero ? corr_sum : 3'd0);
 
                 // min - loss
                 assign low_out = {1'b0, mag_min[2:0]} - {1'b0, loss};

@@ -4,7 +4,7 @@ module ajk_corr #(
     parameter integer WIDTH = 11
 ) (
     input  wire [WIDTH-1:0] corr_distance,
-    output reg  [2:0]       corr_value
+    output reg  [      2:0] corr_value
 );
 
     always @(*) begin

@@ -259,7 +259,8 @@ module ajk_host_regs #(
             host_regs_abort_valid_q <= host_regs_wr_ctrl_write && host_regs_wr_data_q[AJK_CTRL_ABORT];
             if (host_regs_wr_ctrl_write) begin
                 host_regs_abort_tag_q <= host_regs_wr_data_q[AJK_CTRL_ATAG_LSB+:8];
-                if (!host_regs_wr_enable_rise) host_regs_enable_q <= host_regs_wr_data_q[AJK_CTRL_ENABLE];
+                if (!host_regs_wr_enable_rise)
+                    host_regs_enable_q <= host_regs_wr_data_q[AJK_CTRL_ENABLE];
             end
             if ((host_regs_wr_state_q == WR_COMMIT) && host_commit_done) begin
                 host_regs_enable_q <= (host_commit_error == AJK_ERR_NONE);
@@ -444,9 +445,9 @@ module ajk_host_regs #(
                     if (host_regs_rd_ready_q) host_regs_rd_state_q <= RD_EXEC;
                 end
                 RD_EXEC: begin
-                    host_regs_rd_state_q  <= RD_RESP;
+                    host_regs_rd_state_q <= RD_RESP;
                     host_regs_rd_rvalid_q <= 1'b1;
-                    host_regs_rd_rdata_q  <= host_regs_rd_data;
+                    host_regs_rd_rdata_q <= host_regs_rd_data;
                     host_regs_rd_rresp_q  <= (host_regs_rd_select_q == SEL_NONE) ? RESP_SLVERR : RESP_OKAY;
                 end
                 default: begin

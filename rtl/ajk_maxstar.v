@@ -5,21 +5,21 @@ module ajk_maxstar #(
 ) (
     input  wire signed [WIDTH-1:0] max_x,
     input  wire signed [WIDTH-1:0] max_y,
-    output wire signed [WIDTH:0]   max_out
+    output wire signed [  WIDTH:0] max_out
 );
 
-    wire signed [WIDTH:0] diff = max_x - max_y;
-    wire        [WIDTH:0] distance = diff[WIDTH] ? -diff : diff;
-    wire signed [WIDTH-1:0] larger = diff[WIDTH] ? max_y : max_x;
-    wire [2:0] corr;
+    wire signed [  WIDTH:0] max_diff = max_x - max_y;
+    wire        [  WIDTH:0] max_distance = max_diff[WIDTH] ? -max_diff : max_diff;
+    wire signed [WIDTH-1:0] max_larger = max_diff[WIDTH] ? max_y : max_x;
+    wire        [      2:0] max_corr;
 
     ajk_corr #(
         .WIDTH(WIDTH + 1)
     ) u_corr (
-        .corr_distance(distance),
-        .corr_value   (corr)
+        .corr_distance(max_distance),
+        .corr_value   (max_corr)
     );
 
-    assign max_out = larger + $signed({{(WIDTH - 3){1'b0}}, corr});
+    assign max_out = max_larger + $signed({{(WIDTH - 3) {1'b0}}, max_corr});
 
 endmodule

@@ -8,65 +8,65 @@ module ajk_msg #(
     parameter integer ENGINES        = (CLUSTER_ENABLE != 0) ? CLU_ENGINES : 1,
     parameter integer PLANES         = (CLUSTER_ENABLE != 0) ? 2 * CLU_ENGINES : 1
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // CONFIGURATION
-    input  wire [3:0]                 cfg_lift_m,
-    input  wire [6:0]                 cfg_lane_count,
-    input  wire [LANES*4-1:0]         cfg_lane_j,
+    input wire [        3:0] cfg_lift_m,
+    input wire [        6:0] cfg_lane_count,
+    input wire [LANES*4-1:0] cfg_lane_j,
 
     // READ BEATS
-    input  wire                       seq_rd_valid,
-    input  wire [ENGINES*8-1:0]       seq_rd_entry,
-    input  wire [ENGINES-1:0]         seq_rd_engine_en,
-    input  wire [6:0]                 seq_rd_group_rot,
-    input  wire [3:0]                 seq_rd_lane_rot,
-    input  wire                       seq_rd_first_iter,
-    input  wire [35:0]                seq_rd_tag,
-    input  wire [LANES-1:0]           seq_rd_syndrome,
-    input  wire                       seq_bank,
-    input  wire [LANES*17-1:0]        vnu_rd_post,
+    input wire                 seq_rd_valid,
+    input wire [ENGINES*8-1:0] seq_rd_entry,
+    input wire [  ENGINES-1:0] seq_rd_engine_en,
+    input wire [          6:0] seq_rd_group_rot,
+    input wire [          3:0] seq_rd_lane_rot,
+    input wire                 seq_rd_first_iter,
+    input wire [         35:0] seq_rd_tag,
+    input wire [    LANES-1:0] seq_rd_syndrome,
+    input wire                 seq_bank,
+    input wire [ LANES*17-1:0] vnu_rd_post,
 
     // BEATS TO THE CHECK UNITS
-    output reg                        msg_beat_valid,
-    output reg  [LANES*17-1:0]        msg_beat_post,
-    output reg  [PLANES*LANES*10-1:0] msg_beat_old,
-    output reg  [35:0]                msg_beat_tag,
-    output reg  [LANES-1:0]           msg_beat_syndrome,
+    output reg                       msg_beat_valid,
+    output reg [       LANES*17-1:0] msg_beat_post,
+    output reg [PLANES*LANES*10-1:0] msg_beat_old,
+    output reg [               35:0] msg_beat_tag,
+    output reg [          LANES-1:0] msg_beat_syndrome,
 
     // EDGE WRITES
-    input  wire                       vnu_wr_valid,
-    input  wire [ENGINES*8-1:0]       vnu_wr_entry,
-    input  wire [PLANES-1:0]          vnu_wr_plane_en,
-    input  wire [PLANES*LANES*10-1:0] vnu_wr_msg,
+    input wire                       vnu_wr_valid,
+    input wire [      ENGINES*8-1:0] vnu_wr_entry,
+    input wire [         PLANES-1:0] vnu_wr_plane_en,
+    input wire [PLANES*LANES*10-1:0] vnu_wr_msg,
 
     // INVERSE SHIFT OF THE PLANE SUM
-    input  wire                       vnu_sum_valid,
-    input  wire [LANES*13-1:0]        vnu_sum_delta,
-    input  wire [6:0]                 vnu_sum_group_rot,
-    input  wire [3:0]                 vnu_sum_lane_rot,
-    output reg                        msg_sh_valid,
-    output reg  [LANES*13-1:0]        msg_sh_delta,
+    input  wire                vnu_sum_valid,
+    input  wire [LANES*13-1:0] vnu_sum_delta,
+    input  wire [         6:0] vnu_sum_group_rot,
+    input  wire [         3:0] vnu_sum_lane_rot,
+    output reg                 msg_sh_valid,
+    output reg  [LANES*13-1:0] msg_sh_delta,
 
-    output wire                       msg_idle
+    output wire msg_idle
 );
 
-`include "ajk_defs.vh"
+    `include "ajk_defs.vh"
 
-    localparam integer BANKS   = 2;
-    localparam integer ROLES   = (CLUSTER_ENABLE != 0) ? 2 : 1;  // planes of one engine
-    localparam integer RAMS    = BANKS * PLANES;
+    localparam integer BANKS = 2;
+    localparam integer ROLES = (CLUSTER_ENABLE != 0) ? 2 : 1;  // planes of one engine
+    localparam integer RAMS = BANKS * PLANES;
     localparam integer ENTRY_W = AJK_ENTRY_W;
-    localparam integer GROT_W  = AJK_GROT_W;
-    localparam integer ROT_W   = AJK_ROT_W;
-    localparam integer TAG_W   = AJK_BEAT_TAG_W;
-    localparam integer POST_W  = AJK_POST_W;
-    localparam integer LLR_W   = AJK_LLR_W;
+    localparam integer GROT_W = AJK_GROT_W;
+    localparam integer ROT_W = AJK_ROT_W;
+    localparam integer TAG_W = AJK_BEAT_TAG_W;
+    localparam integer POST_W = AJK_POST_W;
+    localparam integer LLR_W = AJK_LLR_W;
     localparam integer DELTA_W = AJK_DELTA_W;
-    localparam integer MSG_W   = LANES * LLR_W;
-    localparam integer WORD_W  = LANES * POST_W;
-    localparam integer SUM_W   = LANES * DELTA_W;
+    localparam integer MSG_W = LANES * LLR_W;
+    localparam integer WORD_W = LANES * POST_W;
+    localparam integer SUM_W = LANES * DELTA_W;
 
     // Engine e >= 1 runs only in passes of at least e + 1 types, so it takes
     // part in at most 16 / (e + 1) passes of 16 entries each.
@@ -89,9 +89,9 @@ module ajk_msg #(
     // PLANES READ BY THE BEAT
     // Plain rows use plane 0 only, and an R2 word of a cluster pass has only
     // the c2 role, so the other planes are neither read nor sent.
-    wire [1:0]        msg_kind_rd    = seq_rd_tag[AJK_TAG_KIND_LSB+:2];
+    wire [       1:0] msg_kind_rd = seq_rd_tag[AJK_TAG_KIND_LSB+:2];
     wire              msg_cluster_rd = (msg_kind_rd != AJK_KIND_PLAIN);
-    wire              msg_side_rd    = seq_rd_tag[AJK_TAG_SIDE];
+    wire              msg_side_rd = seq_rd_tag[AJK_TAG_SIDE];
     wire [PLANES-1:0] msg_plane_rd;
 
     generate
@@ -109,13 +109,13 @@ module ajk_msg #(
     // EDGE MEMORIES
     // Every iteration reads bank seq_bank and writes the other one, so each
     // single-port RAM sees either reads or writes for a whole iteration.
-    wire [RAMS-1:0]       msg_ram_read;
-    wire [RAMS-1:0]       msg_ram_write;
+    wire [      RAMS-1:0] msg_ram_read;
+    wire [      RAMS-1:0] msg_ram_write;
     wire [RAMS*MSG_W-1:0] msg_ram_rdata;
 
     generate
         for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_engine
-            localparam integer DEPTH  = engine_depth(engine);
+            localparam integer DEPTH = engine_depth(engine);
             localparam integer ADDR_W = $clog2(DEPTH);
 
             wire [ADDR_W-1:0] msg_rd_addr = seq_rd_entry[engine*ENTRY_W+:ADDR_W];
@@ -128,9 +128,9 @@ module ajk_msg #(
 
                 for (role = 0; role < ROLES; role = role + 1) begin : g_role
                     localparam integer PLANE = engine * ROLES + role;
-                    localparam integer RAM   = bank * PLANES + PLANE;
+                    localparam integer RAM = bank * PLANES + PLANE;
 
-                    assign msg_ram_read[RAM]  = msg_plane_rd[PLANE] && msg_read_bank;
+                    assign msg_ram_read[RAM] = msg_plane_rd[PLANE] && msg_read_bank;
                     assign msg_ram_write[RAM] = vnu_wr_valid && vnu_wr_plane_en[PLANE] && !msg_read_bank;
 
                     ajk_ram_sp #(
@@ -150,13 +150,13 @@ module ajk_msg #(
     endgenerate
 
     // RAM STAGE
-    reg               msg_valid_ram;
-    reg  [PLANES-1:0] msg_plane_ram;
-    reg               msg_bank_ram;
-    reg  [GROT_W-1:0] msg_group_rot_ram;
-    reg  [ROT_W-1:0]  msg_lane_rot_ram;
-    reg  [TAG_W-1:0]  msg_tag_ram;
-    reg  [LANES-1:0]  msg_syndrome_ram;
+    reg              msg_valid_ram;
+    reg [PLANES-1:0] msg_plane_ram;
+    reg              msg_bank_ram;
+    reg [GROT_W-1:0] msg_group_rot_ram;
+    reg [ ROT_W-1:0] msg_lane_rot_ram;
+    reg [ TAG_W-1:0] msg_tag_ram;
+    reg [ LANES-1:0] msg_syndrome_ram;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -3,54 +3,54 @@
 module ajk_out_check #(
     parameter integer LANES = 121
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // CONFIGURATION
-    input  wire [3:0]           cfg_lift_m,
-    input  wire                 cfg_fold2,
-    input  wire [6:0]           cfg_lane_count,
-    input  wire [LANES*4-1:0]   cfg_lane_j,
-    input  wire [2:0]           cfg_block_rows,
-    input  wire [4*4-1:0]       cfg_row_weight,
-    input  wire [32*3-1:0]      cfg_slot_bcol,
-    input  wire [31:0]          cfg_slot_word_off,
-    input  wire [32*7-1:0]      cfg_slot_group_rot,
-    input  wire [32*4-1:0]      cfg_slot_lane_rot,
+    input wire [        3:0] cfg_lift_m,
+    input wire               cfg_fold2,
+    input wire [        6:0] cfg_lane_count,
+    input wire [LANES*4-1:0] cfg_lane_j,
+    input wire [        2:0] cfg_block_rows,
+    input wire [    4*4-1:0] cfg_row_weight,
+    input wire [   32*3-1:0] cfg_slot_bcol,
+    input wire [       31:0] cfg_slot_word_off,
+    input wire [   32*7-1:0] cfg_slot_group_rot,
+    input wire [   32*4-1:0] cfg_slot_lane_rot,
 
     // ESTIMATE AND SYNDROME
-    input  wire [8*LANES-1:0]   vnu_snap,
-    input  wire [4*LANES-1:0]   seq_syndrome,
-    input  wire                 seq_chk_start,
+    input wire [8*LANES-1:0] vnu_snap,
+    input wire [4*LANES-1:0] seq_syndrome,
+    input wire               seq_chk_start,
 
     // RESULT
-    output reg                  out_chk_done,
-    output reg  [8:0]           out_chk_resid,
-    output wire                 out_chk_busy,
-    output reg  [8*LANES-1:0]   out_snap_last,
-    output reg  [8:0]           out_resid_last
+    output reg                out_chk_done,
+    output reg  [        8:0] out_chk_resid,
+    output wire               out_chk_busy,
+    output reg  [8*LANES-1:0] out_snap_last,
+    output reg  [        8:0] out_resid_last
 );
 
-`include "ajk_defs.vh"
+    `include "ajk_defs.vh"
 
-    localparam integer SLOTS       = AJK_MAX_SLOTS;
-    localparam integer WORD_W      = AJK_PWORD_W;
-    localparam integer BCOL_W      = AJK_BCOL_W;
-    localparam integer GROT_W      = AJK_GROT_W;
-    localparam integer LROT_W      = AJK_ROT_W;
-    localparam integer LIFT_W      = AJK_LIFT_W;
-    localparam integer RESID_W     = AJK_RESID_W;
-    localparam integer BEAT_W      = AJK_CWORD_W;
+    localparam integer SLOTS = AJK_MAX_SLOTS;
+    localparam integer WORD_W = AJK_PWORD_W;
+    localparam integer BCOL_W = AJK_BCOL_W;
+    localparam integer GROT_W = AJK_GROT_W;
+    localparam integer LROT_W = AJK_ROT_W;
+    localparam integer LIFT_W = AJK_LIFT_W;
+    localparam integer RESID_W = AJK_RESID_W;
+    localparam integer BEAT_W = AJK_CWORD_W;
 
     // BEAT ISSUE
     // Beat k checks check word k. The first beat is in the shift stage in the
     // cycle of seq_chk_start, the others follow back to back.
-    reg                  out_issue_sh;  // a beat after the first is in the shift stage
-    reg  [BEAT_W-1:0]    out_beat_sh;   // back at 0 after every check
-    wire [2:0]           out_beat_count = cfg_fold2 ? {cfg_block_rows[1:0], 1'b0} : cfg_block_rows;
-    wire [2:0]           out_beat_final = out_beat_count - 3'd1;
-    wire                 out_beat_valid_sh = seq_chk_start || out_issue_sh;
-    wire                 out_beat_last_sh = ({1'b0, out_beat_sh} == out_beat_final);
+    reg out_issue_sh;  // a beat after the first is in the shift stage
+    reg [BEAT_W-1:0] out_beat_sh;  // back at 0 after every check
+    wire [2:0] out_beat_count = cfg_fold2 ? {cfg_block_rows[1:0], 1'b0} : cfg_block_rows;
+    wire [2:0] out_beat_final = out_beat_count - 3'd1;
+    wire out_beat_valid_sh = seq_chk_start || out_issue_sh;
+    wire out_beat_last_sh = ({1'b0, out_beat_sh} == out_beat_final);
     wire [BEAT_W-1:0]    out_beat_next = (out_beat_valid_sh && !out_beat_last_sh) ?
                                          out_beat_sh + 1'b1 : {BEAT_W{1'b0}};
 
@@ -67,19 +67,19 @@ module ajk_out_check #(
     // SHIFT CONTROLS
     // Computed for the next beat and registered, so they are ready in the
     // cycle of seq_chk_start. Between checks they hold the first beat's.
-    wire [AJK_ROW_W-1:0] out_row_next = cfg_fold2 ? {1'b0, out_beat_next[1]} : out_beat_next;
-    wire                 out_half_next = cfg_fold2 && out_beat_next[0];
-    wire [LIFT_W-1:0]    out_weight_next = cfg_row_weight[out_row_next*LIFT_W+:LIFT_W];
+    wire    [   AJK_ROW_W-1:0] out_row_next = cfg_fold2 ? {1'b0, out_beat_next[1]} : out_beat_next;
+    wire                       out_half_next = cfg_fold2 && out_beat_next[0];
+    wire    [      LIFT_W-1:0] out_weight_next = cfg_row_weight[out_row_next*LIFT_W+:LIFT_W];
 
-    reg  [SLOTS-1:0]        out_enable_next;
-    reg  [SLOTS*WORD_W-1:0] out_word_next;
-    reg  [SLOTS*GROT_W-1:0] out_group_next;
-    reg  [SLOTS*LROT_W-1:0] out_lane_next;
-    reg  [BCOL_W-1:0]       out_slot_bcol_next;
-    reg                     out_slot_wrap_next;
-    reg  [GROT_W:0]         out_group_sum_next;
-    integer                 ctl_slot;
-    integer                 out_ctl_index;
+    reg     [       SLOTS-1:0] out_enable_next;
+    reg     [SLOTS*WORD_W-1:0] out_word_next;
+    reg     [SLOTS*GROT_W-1:0] out_group_next;
+    reg     [SLOTS*LROT_W-1:0] out_lane_next;
+    reg     [      BCOL_W-1:0] out_slot_bcol_next;
+    reg                        out_slot_wrap_next;
+    reg     [        GROT_W:0] out_group_sum_next;
+    integer                    ctl_slot;
+    integer                    out_ctl_index;
 
     always @(*) begin
         for (ctl_slot = 0; ctl_slot < SLOTS; ctl_slot = ctl_slot + 1) begin
@@ -106,7 +106,7 @@ module ajk_out_check #(
         end
     end
 
-    reg [SLOTS-1:0]        out_enable_sh;
+    reg [       SLOTS-1:0] out_enable_sh;
     reg [SLOTS*WORD_W-1:0] out_word_sh;
     reg [SLOTS*GROT_W-1:0] out_group_sh;
     reg [SLOTS*LROT_W-1:0] out_lane_sh;
@@ -138,9 +138,9 @@ module ajk_out_check #(
     end
 
     // SHIFT STAGE
-    wire [LANES-1:0]       out_lane_used;
+    wire [      LANES-1:0] out_lane_used;
     wire [SLOTS*LANES-1:0] out_shifted_sh;
-    wire [LANES-1:0]       out_syndrome_sh = seq_syndrome[out_beat_sh*LANES+:LANES];
+    wire [      LANES-1:0] out_syndrome_sh = seq_syndrome[out_beat_sh*LANES+:LANES];
 
     genvar lane;
     genvar shifter;
@@ -151,7 +151,7 @@ module ajk_out_check #(
 
         for (shifter = 0; shifter < SLOTS; shifter = shifter + 1) begin : g_shifter
             wire [WORD_W-1:0] out_shift_word_sh = out_word_sh[shifter*WORD_W+:WORD_W];
-            wire [LANES-1:0]  out_shift_sh;
+            wire [ LANES-1:0] out_shift_sh;
 
             ajk_shift #(
                 .LANES  (LANES),
@@ -178,7 +178,7 @@ module ajk_out_check #(
     reg                   out_first_ac;
     reg                   out_last_ac;
     reg [SLOTS*LANES-1:0] out_shifted_ac;
-    reg [LANES-1:0]       out_syndrome_ac;
+    reg [      LANES-1:0] out_syndrome_ac;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -201,11 +201,11 @@ module ajk_out_check #(
 
     // PARITY, COUNT AND ACCUMULATE STAGE
     // One carry-save tree takes the word's parity bits and the running sum.
-    reg  [LANES-1:0]   out_parity_ac;
-    reg  [RESID_W-1:0] out_resid_acc;
-    reg  [RESID_W-1:0] out_resid_sum_ac;
-    integer            parity_slot;
-    integer            count_lane;
+    reg     [  LANES-1:0] out_parity_ac;
+    reg     [RESID_W-1:0] out_resid_acc;
+    reg     [RESID_W-1:0] out_resid_sum_ac;
+    integer               parity_slot;
+    integer               count_lane;
 
     always @(*) begin
         out_parity_ac = out_syndrome_ac;

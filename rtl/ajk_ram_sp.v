@@ -8,20 +8,20 @@ module ajk_ram_sp #(
     input  wire                     ram_enable,
     input  wire                     ram_write,
     input  wire [$clog2(DEPTH)-1:0] ram_addr,
-    input  wire [WIDTH-1:0]         ram_wdata,
-    output wire [WIDTH-1:0]         ram_rdata
+    input  wire [        WIDTH-1:0] ram_wdata,
+    output wire [        WIDTH-1:0] ram_rdata
 );
 
-    localparam integer ADDR_W     = $clog2(DEPTH);
+    localparam integer ADDR_W = $clog2(DEPTH);
     localparam integer TILE_WIDTH = 256;
     localparam integer TILE_DEPTH = (DEPTH <= 64) ? 64 : 256;
     localparam integer TILE_ADDR_W = (DEPTH <= 64) ? 6 : 8;
-    localparam integer TILE_COLS  = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-    localparam integer TILE_ROWS  = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam integer ROW_W      = (TILE_ROWS > 1) ? $clog2(TILE_ROWS) : 1;
+    localparam integer TILE_COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam integer TILE_ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam integer ROW_W = (TILE_ROWS > 1) ? $clog2(TILE_ROWS) : 1;
 
 `ifdef AJK_RAM_MACROS
-    localparam integer MACRO_MIN  = 4096;  // bits, smaller arrays stay in flops
+    localparam integer MACRO_MIN = 4096;  // bits, smaller arrays stay in flops
     // The behavioural array is rounded up to the address range, so that size
     // is the one the flops would take.
     localparam integer USE_MACROS = ((1 << ADDR_W) * WIDTH > MACRO_MIN) ? 1 : 0;
@@ -34,8 +34,8 @@ module ajk_ram_sp #(
     generate
         if (USE_MACROS != 0) begin : g_macro
             // ASAP7 FAKERAM TILES
-            wire [TILE_ADDR_W-1:0]          tile_addr;
-            wire [ROW_W-1:0]                tile_row;
+            wire [         TILE_ADDR_W-1:0] tile_addr;
+            wire [               ROW_W-1:0] tile_row;
             wire [TILE_COLS*TILE_WIDTH-1:0] tile_wdata;
             wire [TILE_COLS*TILE_WIDTH-1:0] tile_rdata [0:TILE_ROWS-1];
 

@@ -6,16 +6,16 @@ module ajk_reset_sync (
     output wire rst_sync_n
 );
 
-    reg [1:0] sync_stage;
+    reg [1:0] rst_sync_stage;
 
     always @(posedge clk or negedge rst_async_n) begin
         if (!rst_async_n) begin
-            sync_stage <= 2'b00;
+            rst_sync_stage <= 2'b00;
         end else begin
-            sync_stage <= {sync_stage[0], 1'b1};
+            rst_sync_stage <= {rst_sync_stage[0], 1'b1};
         end
     end
 
-    assign rst_sync_n = sync_stage[1];
+    assign rst_sync_n = rst_sync_stage[1];
 
 endmodule

@@ -22,81 +22,81 @@ module ajk_shift #(
     // down while its position is below the room, which is j + b < m without an
     // adder in every lane. The inverse amount N - g leaves a room of g itself
     // (N for g = 0), so the inverse room takes no subtraction behind it.
-    wire [6:0] group_amount;
-    wire [3:0] lane_amount;
-    wire [7:0] group_room;
-    wire [4:0] lane_room;
-    wire [6:0] group_wrap;
-    wire [3:0] lane_wrap;
+    wire [6:0] shift_group_amount;
+    wire [3:0] shift_lane_amount;
+    wire [7:0] shift_group_room;
+    wire [4:0] shift_lane_room;
+    wire [6:0] shift_group_wrap;
+    wire [3:0] shift_lane_wrap;
 
     generate
         if (INVERSE != 0) begin : g_inverse_amount
             wire group_zero = (shift_group == 7'd0);
             wire lane_zero = (shift_lane == 4'd0);
 
-            assign group_amount = group_zero ? 7'd0 : cfg_lane_count - shift_group;
-            assign lane_amount  = lane_zero ? 4'd0 : cfg_lift_m - shift_lane;
-            assign group_room   = {1'b0, group_zero ? cfg_lane_count : shift_group};
-            assign lane_room    = {1'b0, lane_zero ? cfg_lift_m : shift_lane};
+            assign shift_group_amount = group_zero ? 7'd0 : cfg_lane_count - shift_group;
+            assign shift_lane_amount  = lane_zero ? 4'd0 : cfg_lift_m - shift_lane;
+            assign shift_group_room   = {1'b0, group_zero ? cfg_lane_count : shift_group};
+            assign shift_lane_room    = {1'b0, lane_zero ? cfg_lift_m : shift_lane};
         end else begin : g_forward_amount
-            assign group_amount = shift_group;
-            assign lane_amount  = shift_lane;
-            assign group_room   = {1'b0, cfg_lane_count} - {1'b0, group_amount};
-            assign lane_room    = {1'b0, cfg_lift_m} - {1'b0, lane_amount};
+            assign shift_group_amount = shift_group;
+            assign shift_lane_amount  = shift_lane;
+            assign shift_group_room   = {1'b0, cfg_lane_count} - {1'b0, shift_group_amount};
+            assign shift_lane_room    = {1'b0, cfg_lift_m} - {1'b0, shift_lane_amount};
         end
     endgenerate
 
-    assign group_wrap = group_room[6:0];
-    assign lane_wrap  = lane_room[3:0];
+    assign shift_group_wrap = shift_group_room[6:0];
+    assign shift_lane_wrap  = shift_lane_room[3:0];
 
     // LANE LEVEL
-    wire [LANES*WIDTH-1:0] lane_down [0:LANE_STAGES];
-    wire [LANES*WIDTH-1:0] lane_up   [0:LANE_STAGES];
-    wire [LANES*WIDTH-1:0] lane_rotated;
+    wire [LANES*WIDTH-1:0] shift_lane_down [0:LANE_STAGES];
+    wire [LANES*WIDTH-1:0] shift_lane_up   [0:LANE_STAGES];
+    wire [LANES*WIDTH-1:0] shift_lane_rotated;
 
-    assign lane_down[0] = shift_in;
-    assign lane_up[0]   = shift_in;
+    assign shift_lane_down[0] = shift_in;
+    assign shift_lane_up[0]   = shift_in;
 
     genvar stage;
     genvar lane;
     generate
         for (stage = 0; stage < LANE_STAGES; stage = stage + 1) begin : g_lane_stage
-            assign lane_down[stage+1] = lane_amount[stage] ?
-                (lane_down[stage] >> ((1 << stage) * WIDTH)) : lane_down[stage];
-            assign lane_up[stage+1] = lane_wrap[stage] ?
-                (lane_up[stage] << ((1 << stage) * WIDTH)) : lane_up[stage];
+            assign shift_lane_down[stage+1] = shift_lane_amount[stage] ?
+                (shift_lane_down[stage] >> ((1 << stage) * WIDTH)) : shift_lane_down[stage];
+            assign shift_lane_up[stage+1] = shift_lane_wrap[stage] ?
+                (shift_lane_up[stage] << ((1 << stage) * WIDTH)) : shift_lane_up[stage];
         end
 
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_select
-            wire lane_down_sel = !lane_room[4] && ({1'b0, cfg_lane_j[lane*4+:4]} < lane_room);
-            assign lane_rotated[lane*WIDTH +: WIDTH] = lane_down_sel ?
-                lane_down[LANE_STAGES][lane*WIDTH +: WIDTH] :
-                lane_up[LANE_STAGES][lane*WIDTH +: WIDTH];
+            wire lane_down_sel = !shift_lane_room[4] && ({1'b0, cfg_lane_j[lane*4+:4]} < shift_lane_room);
+            assign shift_lane_rotated[lane*WIDTH +: WIDTH] = lane_down_sel ?
+                shift_lane_down[LANE_STAGES][lane*WIDTH +: WIDTH] :
+                shift_lane_up[LANE_STAGES][lane*WIDTH +: WIDTH];
         end
     endgenerate
 
     // GROUP LEVEL
-    wire [LANES*WIDTH-1:0] group_down[0:GROUP_STAGES];
-    wire [LANES*WIDTH-1:0] group_up  [0:GROUP_STAGES];
+    wire [LANES*WIDTH-1:0] shift_group_down[0:GROUP_STAGES];
+    wire [LANES*WIDTH-1:0] shift_group_up  [0:GROUP_STAGES];
 
-    assign group_down[0] = lane_rotated;
-    assign group_up[0]   = lane_rotated;
+    assign shift_group_down[0] = shift_lane_rotated;
+    assign shift_group_up[0]   = shift_lane_rotated;
 
     generate
         for (stage = 0; stage < GROUP_STAGES; stage = stage + 1) begin : g_group_stage
-            assign group_down[stage+1] = group_amount[stage] ?
-                (group_down[stage] >> ((1 << stage) * WIDTH)) : group_down[stage];
-            assign group_up[stage+1] = group_wrap[stage] ?
-                (group_up[stage] << ((1 << stage) * WIDTH)) : group_up[stage];
+            assign shift_group_down[stage+1] = shift_group_amount[stage] ?
+                (shift_group_down[stage] >> ((1 << stage) * WIDTH)) : shift_group_down[stage];
+            assign shift_group_up[stage+1] = shift_group_wrap[stage] ?
+                (shift_group_up[stage] << ((1 << stage) * WIDTH)) : shift_group_up[stage];
         end
 
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_group_select
-            wire group_down_sel = !group_room[7] && (lane < group_room);
+            wire group_down_sel = !shift_group_room[7] && (lane < shift_group_room);
             wire lane_used = (lane < cfg_lane_count);
             assign shift_out[lane*WIDTH +: WIDTH] = !lane_used ? {WIDTH{1'b0}} :
                 group_down_sel ?
-                group_down[GROUP_STAGES][lane*WIDTH +: WIDTH] :
-                group_up[GROUP_STAGES][lane*WIDTH +: WIDTH];
+                shift_group_down[GROUP_STAGES][lane*WIDTH +: WIDTH] :
+                shift_group_up[GROUP_STAGES][lane*WIDTH +: WIDTH];
         end
     endgenerate
 
