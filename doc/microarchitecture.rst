@@ -117,6 +117,17 @@ The shift of a slot (or of δ) for check word w is word offset
 lane rotation b. ``ajk_shift`` with ``INVERSE`` = 0 moves a column-layout word
 into check layout, and with ``INVERSE`` = 1 back.
 
+The commit is one sequence of steps in ``ajk_host_commit``, which keeps the
+rule flags, the reported code and the configuration copied from the
+registers. Three modules beside it do the work of the steps:
+
+- ``ajk_host_commit_rules`` walks the slots and the types and reports every
+  rule that fails, together with the fold, the sizes and the plain rows.
+- ``ajk_host_commit_passes`` groups the types into cluster passes, fills
+  the pass table and checks the edge memory of every engine.
+- ``ajk_host_commit_shifts`` shifts in the lane positions and the shifts of
+  every slot and type.
+
 Host and sequencer
 ------------------
 
