@@ -366,8 +366,15 @@ module tb_chain;
   int              osd_corr_beats = 0;  // correction beats of its committed configuration
   int              osd_synd_beats = 0;  // syndrome beats of a packet, by the same
   int              osd_soft_beats = 0;  // record beats, by the same
+  int              osd_in_expect = 0;  // beats expected of the packet being received
+  int              link_osd_expect = 0;  // beats expected of the record being received
+  bit              osd_commit_pending = 0;  // the enabling write is under way
+  bit              osd_committed = 0;
   longint unsigned last_osd_soft_cycle = 0;  // last record beat it took
   int              osd_refused_writes = 0;
+  int              osd_synd_count = 0;  // packets taken or closed since its reset
+  int              osd_soft_count = 0;  // records, by the same
+  int              osd_res_count = 0;  // results sent, by the same
   bit       [63:0] link_osd_beats[$];
   bit       [ 7:0] link_osd_tag;
 
@@ -415,6 +422,15 @@ module tb_chain;
     if (resp != 2'd0) fail($sformatf("decoder commit answered %0d", resp));
   endtask
 
+  function automatic void osd_commit_seen();
+    if (osd_committed) return;
+    osd_committed = 1;
+    osd_disabled = 0;
+    osd_corr_beats = corr_beats();
+    osd_synd_beats = synd_beats();
+    osd_soft_beats = soft_beats();
+  endfunction
+
   task automatic configure_osd();
     bit [1:0] resp;
     bit [11:0] addr[$];
@@ -435,20 +451,18 @@ module tb_chain;
       data.push_back(32'(osd_cost[c]));
     end
     ajk_osd_dpi_reset(MAX_ROWS, MAX_COLS, MAX_SINGLES, MAX_LAMBDA);
+    osd_committed = 0;
     addr.push_back(AJK_OSD_REG_CTRL);
     data.push_back(32'h1);
     foreach (addr[n]) begin
+      osd_commit_pending = (addr[n] == AJK_OSD_REG_CTRL);
       osd_write_retried(addr[n], data[n], resp);
+      osd_commit_pending = 0;
       model_resp = ajk_osd_dpi_reg_write(32'(addr[n]), data[n], 32'hF, 1);
       if (resp != 2'(model_resp))
         fail($sformatf("post-processor write 0x%03x answered %0d, model %0d", addr[n], resp, model_resp));
     end
-    if (resp == 2'd0) begin
-      osd_disabled = 0;
-      osd_corr_beats = corr_beats();
-      osd_synd_beats = synd_beats();
-      osd_soft_beats = soft_beats();
-    end
+    if (resp == 2'd0) osd_commit_seen();
     if (ajk_osd_dpi_rows() != rows || ajk_osd_dpi_cols() != cols) begin
       fail($sformatf(
            "post-processor model has %0d x %0d, decoder model %0d x %0d",
@@ -692,6 +706,7 @@ module tb_chain;
       p.beats = osd_in_beats;
       p.error = AJK_OSD_PKT_SHORT;
       osd_synd_q.push_back(p);
+      osd_synd_count++;
       osd_in_beats.delete();
     end
     if (link_osd_beats.size() != 0) begin
@@ -701,6 +716,7 @@ module tb_chain;
       r.error = AJK_OSD_PKT_SHORT;
       r.corr = osd_corr_beats;
       osd_soft_q.push_back(r);
+      osd_soft_count++;
       link_osd_beats.delete();
     end
     foreach (osd_soft_q[n]) osd_soft_q[n].alone = 1;
@@ -824,6 +840,10 @@ module tb_chain;
       end
     end
 
+    // The commit ends when its response is offered, and the new configuration
+    // and ENABLE count from that cycle.
+    if (osd_clk_if.rst_n && osd_commit_pending && osd_axil.bvalid && osd_axil.bresp == 2'd0) osd_commit_seen();
+
     // post-processor inputs and results
     if (!osd_clk_if.rst_n) begin
       osd_in_beats.delete();
@@ -837,33 +857,44 @@ module tb_chain;
       osd_corr_beats = 0;
       osd_synd_beats = 0;
       osd_soft_beats = 0;
+      osd_synd_count = 0;
+      osd_soft_count = 0;
+      osd_res_count = 0;
     end else begin
       if (osd_synd.tvalid && osd_synd.tready) begin
-        if (osd_in_beats.size() == 0) osd_in_tag = osd_synd.tuser;
+        if (osd_in_beats.size() == 0) begin
+          osd_in_tag = osd_synd.tuser;
+          osd_in_expect = osd_synd_beats;
+        end
         osd_in_beats.push_back(osd_synd.tdata);
         if (osd_synd.tlast) begin
           osd_in_t p;
           p.tag = osd_in_tag;
           p.beats = osd_in_beats;
-          p.error = (osd_in_beats.size() < osd_synd_beats) ? AJK_OSD_PKT_SHORT :
-              (osd_in_beats.size() > osd_synd_beats) ? AJK_OSD_PKT_LONG : AJK_OSD_PKT_OK;
+          p.error = (osd_in_beats.size() < osd_in_expect) ? AJK_OSD_PKT_SHORT :
+              (osd_in_beats.size() > osd_in_expect) ? AJK_OSD_PKT_LONG : AJK_OSD_PKT_OK;
           osd_synd_q.push_back(p);
+          osd_synd_count++;
           osd_in_beats.delete();
         end
       end
       if (soft_link.tvalid && soft_link.tready) begin
         last_osd_soft_cycle = cycle;
-        if (link_osd_beats.size() == 0) link_osd_tag = soft_link.tuser;
+        if (link_osd_beats.size() == 0) begin
+          link_osd_tag = soft_link.tuser;
+          link_osd_expect = osd_soft_beats;
+        end
         link_osd_beats.push_back(soft_link.tdata);
         if (soft_link.tlast) begin
           osd_in_t r;
           r.tag = link_osd_tag;
           r.beats = link_osd_beats;
-          r.error = (link_osd_beats.size() < osd_soft_beats) ? AJK_OSD_PKT_SHORT :
-              (link_osd_beats.size() > osd_soft_beats) ? AJK_OSD_PKT_LONG : AJK_OSD_PKT_OK;
+          r.error = (link_osd_beats.size() < link_osd_expect) ? AJK_OSD_PKT_SHORT :
+              (link_osd_beats.size() > link_osd_expect) ? AJK_OSD_PKT_LONG : AJK_OSD_PKT_OK;
           r.alone = osd_disabled;
           r.corr  = osd_corr_beats;
           osd_soft_q.push_back(r);
+          osd_soft_count++;
           link_osd_beats.delete();
         end
       end
@@ -872,6 +903,7 @@ module tb_chain;
         osd_res_users.push_back(osd_res.tuser);
         if (osd_res.tlast) begin
           osd_result(osd_res_beats, osd_res_users);
+          osd_res_count++;
           osd_res_beats.delete();
           osd_res_users.delete();
         end
@@ -997,6 +1029,14 @@ module tb_chain;
       @(posedge clk);
       limit--;
     end
+
+    // counters, with what the flush closed
+    axil_read(osd_axil, AJK_OSD_REG_SYND_COUNT, data);
+    if (data != 32'(osd_synd_count)) fail($sformatf("%s: SYND_COUNT %0d, expected %0d", step, data, osd_synd_count));
+    axil_read(osd_axil, AJK_OSD_REG_SOFT_COUNT, data);
+    if (data != 32'(osd_soft_count)) fail($sformatf("%s: SOFT_COUNT %0d, expected %0d", step, data, osd_soft_count));
+    axil_read(osd_axil, AJK_OSD_REG_RES_COUNT, data);
+    if (data != 32'(osd_res_count)) fail($sformatf("%s: RES_COUNT %0d, expected %0d", step, data, osd_res_count));
 
     // both idle, every packet answered
     axil_read(osd_axil, AJK_OSD_REG_STATUS, data);
@@ -1175,20 +1215,48 @@ module tb_chain;
     // drain with the post-processor's FIFO full, its results held, and the
     // first beat of a packet taken by the decoder alone
     osd_res_hold = 1'b1;
-    queue_jobs(12, 20_000, 1);
+    queue_jobs(16, 20_000, 1);
     begin
       int limit;
       int stalled;
+      int neither;
+      int released;
       limit = 40_000;
       stalled = 0;
+      neither = 0;
+      released = 0;
       while (stalled < 50 && limit > 0) begin
         @(posedge clk);
         limit--;
         if (src.tvalid && src_beat == 0 && bc_taken[DEC] && !bc_taken[OSD] && osd_synd.tvalid && !osd_synd.tready)
           stalled++;
         else stalled = 0;
+
+        // When the post-processor holds a job before its elimination, a bank
+        // stays taken, the decoder's input buffer fills too, and neither block
+        // takes the next packet. One result is then let out, and the wait goes on.
+        if (src.tvalid && src_beat == 0 && !bc_taken[DEC] && !bc_taken[OSD]) neither++;
+        else neither = 0;
+        if (neither > 1_000) begin
+          int results;
+          results = osd_res_count;
+          osd_res_hold = 1'b0;
+          while (osd_res_count == results && limit > 0) begin
+            @(posedge clk);
+            limit--;
+          end
+          osd_res_hold = 1'b1;
+          neither = 0;
+          released++;
+        end
       end
-      if (limit == 0) fail("the decoder never held the first beat of a packet that the full post-processor refused");
+      if (limit == 0)
+        fail($sformatf(
+             "the decoder never held the first beat of a packet that the full post-processor refused: beat %0d offered, taken by decoder %0d and post-processor %0d, FIFO %0d, decoder owes %0d results and %0d records, %0d results let out",
+             src_beat, bc_taken[DEC], bc_taken[OSD], u_osd.host_fifo_count, dec_res_q.size(), dec_soft_q.size(),
+             released));
+      else $display("the decoder holds a first beat that the full post-processor refuses, after %0d results let out",
+                    released);
     end
     reused_tag = src.tuser;
     begin
