@@ -537,7 +537,10 @@ Three more benches cover what the ports show least:
   reset of the decoder alone in the middle of a soft record, after a reset
   of the post-processor alone followed by its configuration and enable, and
   with the FIFO full and the result stream held while the decoder has taken
-  the first beat of a packet that the post-processor has not. Each drain
+  the first beat of a packet that the post-processor has not. To reach that
+  state it lets one held result out whenever neither block takes the next
+  packet, which happens when the post-processor still holds a job ahead of
+  its elimination and so keeps an order bank. Each drain
   checks the decoder's ``DRAINED`` and the post-processor's ``FLUSH``, and
   is followed by good jobs, the first with a tag that was in flight before,
   which must decode bit-exact. After the reset of the post-processor alone,
