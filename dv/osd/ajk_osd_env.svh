@@ -231,7 +231,15 @@ class ajk_osd_env;
     ok = 0;
     sb.beat_cycles.delete();
     sb.watch_beats = 1;
-    write(AJK_OSD_REG_CTRL, 32'(1 << AJK_OSD_CTRL_FLUSH), resp, 4'hF, 0);
+    // The block may start the flush, and retire packets, as soon as it takes the write, which
+    // can be cycles before the master takes the response.
+    fork
+      write(AJK_OSD_REG_CTRL, 32'(1 << AJK_OSD_CTRL_FLUSH), resp, 4'hF, 0);
+      begin
+        @(posedge clk_if.clk iff (axil.vif.awvalid && axil.vif.awready) || !clk_if.rst_n);
+        if (!enabled && clk_if.rst_n) sb.flush_request = 1;
+      end
+    join
     if (resp == AJK_RESP_LOST) return;
     if (resp != 0) begin
       fail($sformatf("FLUSH %s answered %0d", when, resp));
@@ -240,7 +248,6 @@ class ajk_osd_env;
     end
     flush_start = cycle();
     flush_seen = 0;
-    sb.flush_request = 1;
     flush_running = 1;
     ok = 1;
   endtask
