@@ -991,6 +991,7 @@ module tb_chain;
   task automatic drain_chain(string step, bit held);
     bit [31:0] data;
     bit [1:0] resp;
+    int model_resp;
     longint unsigned start;
     int limit;
     int results_before;
@@ -1005,17 +1006,37 @@ module tb_chain;
     osd_res_hold = 1'b0;
     wait_decoder_drained(step);
 
+    // FLUSH refused while enabled, alone and with ENABLE
+    for (int n = 0; n < 2; n++) begin
+      bit [31:0] value;
+      value = (n == 0) ? 32'h2 : 32'h3;
+      axil_write(osd_axil, AJK_OSD_REG_CTRL, value, resp);
+      model_resp = ajk_osd_dpi_reg_write(32'(AJK_OSD_REG_CTRL), value, 32'hF, 1);
+      if (resp != 2'd2 || model_resp != 2)
+        fail($sformatf("%s: CTRL 0x%0x written while enabled answered %0d, model %0d", step, value, resp, model_resp));
+    end
+    axil_read(osd_axil, AJK_OSD_REG_CTRL, data);
+    if (data[1:0] != 2'b01) fail($sformatf("%s: CTRL 0x%08x after the refused FLUSH writes", step, data));
+
     // post-processor disabled and flushed
     axil_write(osd_axil, AJK_OSD_REG_CTRL, 32'h0, resp);
-    if (resp != 2'd0) fail($sformatf("%s: post-processor ENABLE cleared with response %0d", step, resp));
+    model_resp = ajk_osd_dpi_reg_write(32'(AJK_OSD_REG_CTRL), 32'h0, 32'hF, 1);
+    if (resp != 2'd0 || model_resp != 0)
+      fail($sformatf("%s: post-processor ENABLE cleared with response %0d, model %0d", step, resp, model_resp));
     osd_disabled = 1;
     foreach (osd_soft_q[n]) osd_soft_q[n].alone = 1;
     results_before = unpaired_synd_seen + unpaired_soft_seen + short_record_seen;
     flush_pending = 1;
     start = cycle;
     axil_write(osd_axil, AJK_OSD_REG_CTRL, 32'h1 << AJK_OSD_CTRL_FLUSH, resp);
-    if (resp != 2'd0) fail($sformatf("%s: FLUSH written with response %0d", step, resp));
+    model_resp = ajk_osd_dpi_reg_write(32'(AJK_OSD_REG_CTRL), 32'h1 << AJK_OSD_CTRL_FLUSH, 32'hF, 1);
+    if (resp != 2'd0 || model_resp != 0)
+      fail($sformatf("%s: FLUSH written with response %0d, model %0d", step, resp, model_resp));
     if (flush_pending) flush_model();
+
+    // a second FLUSH, during the flush or after it, is answered OKAY
+    axil_write(osd_axil, AJK_OSD_REG_CTRL, 32'h1 << AJK_OSD_CTRL_FLUSH, resp);
+    if (resp != 2'd0) fail($sformatf("%s: second FLUSH written with response %0d", step, resp));
     limit = DRAIN_LIMIT;
     do begin
       axil_read(osd_axil, AJK_OSD_REG_CTRL, data);
