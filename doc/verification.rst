@@ -540,10 +540,10 @@ Three more benches cover what the ports show least:
   the first beat of a packet that the post-processor has not. To reach that
   state it lets one held result out whenever neither block takes the next
   packet, which happens when the post-processor still holds a job ahead of
-  its elimination and so keeps an order bank. Each drain
-  checks the decoder's ``DRAINED`` and the post-processor's ``FLUSH``, and
-  is followed by good jobs, the first with a tag that was in flight before,
-  which must decode bit-exact. After the reset of the post-processor alone,
+  its elimination and so keeps an order bank. Each drain checks the
+  decoder's ``DRAINED``, the post-processor's ``FLUSH`` (refused while it is
+  enabled) and its counters, and is followed by good jobs, the first with a
+  tag that was in flight before, which must decode bit-exact. After the reset of the post-processor alone,
   a configuration write that it refuses while a record comes in or a packet
   waits is repeated, and the lengths of what it takes before its commit are
   judged against the reset configuration (0 rows and columns).
