@@ -4,10 +4,18 @@
 # JOBS, so that the simulations and proofs of both fit in memory.
 MUTANTS_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),$(shell echo $$(( ($(JOBS) + 1) / 2 ))),$(JOBS))
 
-# MUTANTS_ROWS limits the run to the listed ids
-mutants:
-	MUTANTS_JOBS=$(MUTANTS_JOBS) MUTANTS_DIR=$(abspath $(BUILD))/mutants dv/mutants/run.sh $(MUTANTS_ROWS)
+# With make test among the goals, the mutants wait for the top-level test runs of both blocks
+# and take their passes on the unchanged RTL as baselines instead of simulating them again.
+MUTANTS_AFTER := $(if $(filter test dv-test,$(MAKECMDGOALS)),dv-runs) \
+                 $(if $(filter test osd-test,$(MAKECMDGOALS)),osd-runs)
 
-# One row's equivalence proof by hand: make mutants-prove MUTANT=M18 [MUTANT_PARAMS=LANES=2]
+# MUTANTS_ROWS limits the run to the listed ids
+mutants: | $(MUTANTS_AFTER)
+	MUTANTS_JOBS=$(MUTANTS_JOBS) MUTANTS_DIR=$(abspath $(BUILD))/mutants \
+	  MUTANTS_BASELINES=$(if $(filter dv-runs,$(MUTANTS_AFTER)),$(abspath $(DV_TEST_DIR))) \
+	  MUTANTS_OSD_BASELINES=$(if $(filter osd-runs,$(MUTANTS_AFTER)),$(abspath $(OSD_TEST_DIR))) \
+	  dv/mutants/run.sh $(MUTANTS_ROWS)
+
+# One row's equivalence proof by hand: make mutants-prove MUTANT=M30
 mutants-prove:
-	MUTANTS_DIR=$(abspath $(BUILD))/mutants dv/mutants/run.sh --prove $(MUTANT) $(MUTANT_PARAMS)
+	MUTANTS_DIR=$(abspath $(BUILD))/mutants dv/mutants/run.sh --prove $(MUTANT)

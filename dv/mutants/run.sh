@@ -1,19 +1,18 @@
 #!/usr/bin/env bash
 # Applies each row of mutants.tsv to its own copy of the RTL and runs the row's test on it.
 # Usage: run.sh [ID ...]   (every row when no ID is given)
-#        run.sh --prove ID [NAME=VALUE ...]   (only the proof of one row, on the parameters given
-#                                             or else those of its verdict)
+#        run.sh --prove ID   (only the equivalence proof of one row)
 #
 # The test column names a test of dv/tests/tests.list, run on its seed from the list in the
 # default build, or in the build named after a colon (decode_gross:no_cluster). A post-processor
 # build (osd, osd_small) names a test of dv/osd/tests.list instead. verdicts.tsv
-# gives every survivor its verdict and reason. An "equivalent" row has its proof run here
-# by prove.py, on the parameters of its proof column, and passes only when that proof passes.
-# At most two rows may be "waived". An "open" row has neither a test, a proof nor a waiver; it
-# is reported with its reason as a known issue and listed in the README, and does not fail the
-# run. A survivor with any other verdict, or none, fails the run.
-# A "control" row is a killed row whose proof is run too and must fail, which shows in every
-# run that the proofs can see a real difference.
+# gives every survivor its verdict and reason. An "equivalent" row has its proof run here by
+# eqy, from the configuration in its proof column (eqy/ID.eqy), and passes only when eqy proves
+# every partition. At most two rows may be "waived". An "open" row has neither a test, a proof
+# nor a waiver; it is reported with its reason as a known issue and listed in the README, and
+# does not fail the run. A survivor with any other verdict, or none, fails the run.
+# A "control" row is a killed row whose proof is run too and must find a partition that is not
+# equivalent, which shows in every run that the proofs can see a real difference.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -32,22 +31,32 @@ simulate() {
     cd "$dir"
     case $build in
         osd | osd_small)
-            timeout "$MUTANTS_TIMEOUT" make --no-print-directory osd-run TEST="$test" SEED="$seed" \
+            /usr/bin/time -f '%U %S %e' -o sim.time timeout "$MUTANTS_TIMEOUT" make --no-print-directory osd-run TEST="$test" SEED="$seed" \
                 OSD_BUILD="$build" BUILD=out > sim.log 2>&1 || status=$? ;;
         *)
-            timeout "$MUTANTS_TIMEOUT" make --no-print-directory dv-run TEST="$test" SEED="$seed" \
+            /usr/bin/time -f '%U %S %e' -o sim.time timeout "$MUTANTS_TIMEOUT" make --no-print-directory dv-run TEST="$test" SEED="$seed" \
                 DV_BUILD="$build" BUILD=out > sim.log 2>&1 || status=$? ;;
     esac
     echo "$status" > sim.status
 }
 export -f simulate
 
-# ONE EQUIVALENCE PROOF of the row's unit against the original, in the row's folder
+# ONE EQUIVALENCE PROOF under eqy, in the row's folder, where the configuration reads the
+# original RTL from gold/ and the row's copy from gate/
 prove() {
-    local dir=$1 file=$2 status=0
-    shift 2
-    timeout $((MUTANTS_PROOF_TIMEOUT * 2 + 120)) python3 "$MUTANTS_ROOT/dv/mutants/prove.py" \
-        "$MUTANTS_ROOT" "$dir" "$file" "$dir/proof" "$@" > "$dir/proof.log" 2>&1 || status=$?
+    local dir=$1 config=$2 status=0
+    rm -rf "$dir/proof"
+    mkdir -p "$dir/proof"
+    ln -s "$MUTANTS_ROOT" "$dir/proof/gold"
+    ln -s .. "$dir/proof/gate"
+    if [[ ! -f $MUTANTS_ROOT/dv/mutants/$config ]]; then
+        echo "no proof configuration dv/mutants/$config" > "$dir/proof.log"
+        status=2
+    else
+        # abc can hang under a long temporary path
+        (cd "$dir/proof" && TMPDIR=/tmp timeout "$MUTANTS_PROOF_TIMEOUT" \
+            eqy -f -d work "$MUTANTS_ROOT/dv/mutants/$config") > "$dir/proof.log" 2>&1 || status=$?
+    fi
     echo "$status" > "$dir/proof.status"
 }
 export -f prove
@@ -70,18 +79,36 @@ prepare() {
     ln -s "$root/Makefile" "$dir/Makefile"
 }
 
-# The first seed of the test in the list whose builds include the build. "all" names the three
-# shipped builds only, or both post-processor builds in its own list.
+# The first seed of the test in the list whose builds include the build, or its seed name when
+# a third argument is given. "all" names the three shipped builds only, or both post-processor
+# builds in its own list.
 list_seed() {
-    local list=$root/dv/tests/tests.list all=",default,no_cluster,no_soft,"
+    local list=$root/dv/tests/tests.list all=",default,no_cluster,no_soft," column=3
     if [[ $2 == osd || $2 == osd_small ]]; then
         list=$root/dv/osd/tests.list
         all=",osd,osd_small,"
     fi
-    awk -v test="$1" -v build="$2" -v all="$all" '
+    [[ -n ${3:-} ]] && column=2
+    awk -v test="$1" -v build="$2" -v all="$all" -v column="$column" '
         $1 == test && (($4 == "all" && index(all, "," build ",")) ||
-                       index("," $4 ",", "," build ",")) { print $3; exit }
+                       index("," $4 ",", "," build ",")) { print $column; exit }
     ' "$list"
+}
+
+# A test run of the same call that passed on the unchanged RTL stands for the baseline. Its
+# folder is given in MUTANTS_BASELINES (MUTANTS_OSD_BASELINES for the post-processor), and its
+# status file is BUILD/TEST.SEEDNAME.status.
+baseline_folder() {
+    if [[ $1 == osd || $1 == osd_small ]]; then echo "${MUTANTS_OSD_BASELINES:-}"
+    else echo "${MUTANTS_BASELINES:-}"
+    fi
+}
+
+baseline_done() {
+    local test=$1 build=$2 folder
+    folder=$(baseline_folder "$build")
+    [[ -n $folder ]] || return 1
+    [[ $(cat "$folder/$build/$test.$(list_seed "$test" "$build" name).status" 2>/dev/null) == pass ]]
 }
 
 # Replaces the line when it still reads the old text, or the one line elsewhere in the file
@@ -111,8 +138,6 @@ verdict_field() {
 prove_only=
 if [[ ${1:-} == --prove ]]; then
     prove_only=${2:?row id}
-    shift 2
-    prove_params=("$@")
     set -- "$prove_only"
 fi
 
@@ -136,11 +161,7 @@ done < "$table"
 
 if [[ -n $prove_only ]]; then
     [[ -n ${row_applied[$prove_only]:-} ]] || { echo "$prove_only: no such row, or its line is gone"; exit 1; }
-    if (( ${#prove_params[@]} == 0 )); then
-        proof=$(verdict_field "$prove_only" 3)
-        [[ -n $proof && $proof != - ]] && read -r -a prove_params <<< "$proof"
-    fi
-    prove "$work/$prove_only" "${row_file[$prove_only]}" "${prove_params[@]}"
+    prove "$work/$prove_only" "$(verdict_field "$prove_only" 3)"
     cat "$work/$prove_only/proof.log"
     exit "$(cat "$work/$prove_only/proof.status")"
 fi
@@ -156,22 +177,27 @@ start=$(date +%s)
     # proofs first, as they take longest
     for id in "${ids[@]}"; do
         [[ -n ${row_applied[$id]} && $(verdict_field "$id" 2) =~ ^(equivalent|control)$ ]] || continue
-        proof=$(verdict_field "$id" 3)
-        [[ $proof == - ]] && proof=
-        # no trailing blank, which xargs -L would join to the next line
-        echo "prove $work/$id ${row_file[$id]}${proof:+ $proof}"
+        echo "prove $work/$id $(verdict_field "$id" 3)"
     done
     for key in "${!baselines[@]}"; do
-        prepare "$work/base.$key"
         test=${key%%.*}
         build=${key#*.}
+        if baseline_done "$test" "$build"; then
+            rm -rf "$work/base.$key"
+            mkdir -p "$work/base.$key"
+            cp "$(baseline_folder "$build")/$build/$test.$(list_seed "$test" "$build" name).log" \
+                "$work/base.$key/sim.log"
+            echo 0 > "$work/base.$key/sim.status"
+            continue
+        fi
+        prepare "$work/base.$key"
         echo "simulate $work/base.$key $test $(list_seed "$test" "$build") $build"
     done
     for id in "${ids[@]}"; do
         [[ -n ${row_applied[$id]} && -n ${row_seed[$id]} ]] || continue
         echo "simulate $work/$id ${row_test[$id]} ${row_seed[$id]} ${row_build[$id]}"
     done
-} | xargs -P "$jobs" -L 1 bash -c 'job "$@"' job
+} | xargs -r -P "$jobs" -L 1 bash -c 'job "$@"' job
 
 # VERDICTS
 outcome() {
@@ -185,12 +211,18 @@ outcome() {
     fi
 }
 
-# The proof's own summary line, or why there is none
+# The proof's outcome in a few words
 proof_result() {
-    local dir=$1
-    if [[ ! -f $dir/proof.status ]]; then echo "no proof run"
-    elif [[ $(cat "$dir/proof.status") == 0 ]]; then grep -m 1 "proof PASS" "$dir/proof.log"
-    else echo "$(grep -m 1 -E "proof|elaborate|miter|ports" "$dir/proof.log" || echo "proof crashed")"
+    local dir=$1 status
+    status=$(cat "$dir/proof.status" 2>/dev/null || echo none)
+    if [[ $status == none ]]; then echo "no proof run"
+    elif [[ $status == 124 ]]; then echo "proof timed out after $MUTANTS_PROOF_TIMEOUT s"
+    elif [[ $status == 0 ]] && grep -q "DONE (PASS, rc=0)" "$dir/proof.log"; then
+        echo "every partition proved equivalent by eqy"
+    elif grep -q "partitions not equivalent" "$dir/proof.log"; then
+        echo "not equivalent: $(grep -m 1 -o "partition '[^']*'" "$dir/proof.log")"
+    else
+        echo "no answer from eqy: $(grep -m 1 -E "Could not|ERROR|rror" "$dir/proof.log" || tail -n 1 "$dir/proof.log")"
     fi
 }
 
@@ -218,8 +250,8 @@ for id in "${ids[@]}"; do
         ok=1
         [[ $verdict == equivalent ]] && { result="killed, yet marked equivalent"; ok=0; }
         if [[ $verdict == control ]]; then
-            if grep -q "proof FAIL" "$work/$id/proof.log" 2>/dev/null; then
-                result="killed, and its proof fails as it must"
+            if [[ $(proof_result "$work/$id") == "not equivalent"* ]]; then
+                result="killed, and eqy finds it $(proof_result "$work/$id")"
             else
                 result="killed, but its control proof did not fail: $(proof_result "$work/$id")"
                 ok=0
@@ -229,7 +261,7 @@ for id in "${ids[@]}"; do
         case $verdict in
             equivalent)
                 proof=$(proof_result "$work/$id")
-                if [[ $(cat "$work/$id/proof.status" 2>/dev/null) == 0 ]]; then
+                if [[ $proof == "every partition"* ]]; then
                     result="equivalent, $proof"
                     ok=1
                 else
@@ -260,7 +292,8 @@ for id in "${ids[@]}"; do
     if (( ok == 1 )); then passed=$((passed + 1)); elif (( ok == 0 )); then failed=$((failed + 1)); fi
     printf '%s %s %s\n' "$id" "$where" "$result"
 done
-echo "run time $(( $(date +%s) - start )) s on $jobs jobs"
+cpu=$(find "$work" -maxdepth 2 -name sim.time -exec tail -q -n 1 {} + | awk '{ cpu += $1 + $2 } END { printf "%.1f", cpu / 60 }')
+echo "run time $(( $(date +%s) - start )) s on $jobs jobs, simulations $cpu CPU minutes"
 echo "$waived of $waiver_limit waivers used"
 echo "$known known survivors"
 echo "$passed passed, $failed failed"

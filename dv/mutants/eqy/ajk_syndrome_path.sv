@@ -14,11 +14,11 @@ module ajk_syndrome_path #(
     input  wire        s_axis_synd_tlast,
 
     // CONFIGURATION
-    input wire       cfg_enable,
+    input wire       cfg_enable_next,
     input wire       cfg_fold2,
     input wire [6:0] cfg_lane_count,
     input wire [3:0] cfg_lift_m,
-    input wire [7:0] cfg_rows,
+    input wire [7:0] cfg_rows_next,
 
     // SEQUENCER
     input  wire               seq_idle,              // sequencer and output unit both idle
@@ -33,6 +33,26 @@ module ajk_syndrome_path #(
 );
 
     `include "ajk_defs.vh"
+
+    // COMMITTED CHECK COUNT
+    // A commit needs the input side idle and leaves 1 to 144 checks, and ENABLE can only be set
+    // after one, so the count is held while a packet is received or a job waits. Proofs read no
+    // assumptions from this file, so these rules are written as logic.
+    wire       cfg_enable;
+    reg  [7:0] cfg_rows;
+    wire       cfg_rows_hold = host_input_receiving || host_input_full ||
+                               (s_axis_synd_tvalid && s_axis_synd_tready);
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            cfg_rows <= 8'd0;
+        end else if (!cfg_rows_hold && (cfg_rows_next >= 8'd1) &&
+                     (cfg_rows_next <= AJK_MAX_ROWS[7:0])) begin
+            cfg_rows <= cfg_rows_next;
+        end
+    end
+
+    assign cfg_enable = cfg_enable_next && (cfg_rows != 8'd0);
 
     // INPUT UNIT
     ajk_host_input u_input (
@@ -73,25 +93,6 @@ module ajk_syndrome_path #(
     always @(posedge clk) begin
         if (seq_job_take) begin
             seq_syndrome <= seq_unpack_words;
-        end
-    end
-
-    // ENVIRONMENT
-    // The configuration rules of the syndrome input's own proof, which every simulation also
-    // checks as assertions. The committed configuration changes only in a commit, and a commit
-    // needs the input side idle and leaves at least one and at most 144 checks.
-    reg [7:0] rows_prev;
-
-    always @(posedge clk) begin
-        rows_prev <= cfg_rows;
-    end
-
-    always @(*) begin
-        assume (rst_n || !cfg_enable);
-        if (rst_n) begin
-            assume (!(cfg_enable || host_input_receiving) ||
-                    (cfg_rows >= 8'd1 && cfg_rows <= AJK_MAX_ROWS[7:0]));
-            assume (!(host_input_receiving || host_input_full) || cfg_rows == rows_prev);
         end
     end
 

@@ -1,0 +1,30 @@
+[gold]
+read_slang --dir-prefix gold/ -f gold/rtl/ajk.f -I gold/rtl/include --top ajk_clu_pair -G LANES=1
+prep -top ajk_clu_pair
+flatten
+memory
+rename -hide w:* t:$*ff* %x:+[Q] t:$*ff* %d %d x:* %d
+
+[gate]
+read_slang --dir-prefix gate/ -f gate/rtl/ajk.f -I gate/rtl/include --top ajk_clu_pair -G LANES=1
+prep -top ajk_clu_pair
+flatten
+memory
+rename -hide w:* t:$*ff* %x:+[Q] t:$*ff* %d %d x:* %d
+
+# the word register is read only with its valid bit
+[match *]
+gold-nomatch clu_pair_word_x1
+gate-nomatch clu_pair_word_x1
+
+[partition *]
+amend clu_pair_valid_x1
+
+[strategy sat]
+use sat
+depth 5
+timeout 10
+
+[strategy pdr]
+use sby
+engine abc pdr

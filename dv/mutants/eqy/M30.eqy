@@ -1,0 +1,32 @@
+[gold]
+read_slang --dir-prefix gold/ -f gold/rtl/ajk.f -I gold/rtl/include --top ajk_cnu -G LANES=1
+prep -top ajk_cnu
+flatten
+memory
+rename -hide w:* t:$*ff* %x:+[Q] t:$*ff* %d %d x:* %d
+
+[gate]
+read_slang --dir-prefix gate/ -f gate/rtl/ajk.f -I gate/rtl/include --top ajk_cnu -G LANES=1
+prep -top ajk_cnu
+flatten
+memory
+rename -hide w:* t:$*ff* %x:+[Q] t:$*ff* %d %d x:* %d
+
+# slot 0 is read only under the empty-fold flag of the same read
+[match *]
+gold-nomatch cnu_fs_rd
+gate-nomatch cnu_fs_rd
+
+[partition *]
+amend cnu_f_empty_rd
+amend cnu_emit_active
+amend cnu_valid_rd
+
+[strategy sat]
+use sat
+depth 5
+timeout 10
+
+[strategy pdr]
+use sby
+engine abc pdr

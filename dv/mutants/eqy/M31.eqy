@@ -1,0 +1,15 @@
+[gold]
+read_slang --dir-prefix gold/ -f gold/rtl/ajk.f -I gold/rtl/include --top ajk_seq_unpack -G LANES=4
+prep -top ajk_seq_unpack
+flatten
+rename -hide w:* x:* %d
+
+[gate]
+read_slang --dir-prefix gate/ -f gate/rtl/ajk.f -I gate/rtl/include --top ajk_seq_unpack -G LANES=4
+prep -top ajk_seq_unpack
+flatten
+rename -hide w:* x:* %d
+
+[strategy sat]
+use sat
+depth 1

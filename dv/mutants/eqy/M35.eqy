@@ -1,0 +1,30 @@
+[gold]
+read_slang --dir-prefix gold/ -f gold/rtl/ajk.f -I gold/rtl/include --top ajk_host_commit
+prep -top ajk_host_commit
+flatten
+memory
+rename -hide w:* t:$*ff* %x:+[Q] t:$*ff* %d %d x:* %d
+
+[gate]
+read_slang --dir-prefix gate/ -f gate/rtl/ajk.f -I gate/rtl/include --top ajk_host_commit
+prep -top ajk_host_commit
+flatten
+memory
+rename -hide w:* t:$*ff* %x:+[Q] t:$*ff* %d %d x:* %d
+
+# the first row's slot fields are reloaded in the type slot step and read only after it
+[match *]
+gold-nomatch u_rules.host_commit_type_row1_slots_q
+gate-nomatch u_rules.host_commit_type_row1_slots_q
+
+[partition *]
+amend host_commit_state_q
+
+[strategy sat]
+use sat
+depth 5
+timeout 10
+
+[strategy pdr]
+use sby
+engine abc pdr
