@@ -523,7 +523,7 @@ module tb_chain;
     forever begin
       @(posedge clk);
       if (src_q.size() != 0) begin
-        packet_t p = src_q.pop_front();
+        automatic packet_t p = src_q.pop_front();
         src_busy = 1;
         for (int k = 0; k < p.beats.size(); k++) begin
           while (rnd_range(0, 99) < gap_pct) @(posedge clk);
@@ -817,7 +817,7 @@ module tb_chain;
           if (dec_res_q.size() == 0) begin
             fail($sformatf("decoder result 0x%02x with no job", dec_res_beats[0][7:0]));
           end else begin
-            dec_job_t j = dec_res_q.pop_front();
+            automatic dec_job_t j = dec_res_q.pop_front();
             compare_beats("decoder result", j.tag, dec_res_beats, dec_res_users, j.res);
           end
           dec_res_beats.delete();
@@ -831,7 +831,7 @@ module tb_chain;
           if (dec_soft_q.size() == 0) begin
             fail("decoder soft record with no job");
           end else begin
-            dec_job_t j = dec_soft_q.pop_front();
+            automatic dec_job_t j = dec_soft_q.pop_front();
             compare_beats("decoder soft record", j.tag, link_dec_beats, link_dec_users, j.record);
           end
           link_dec_beats.delete();
@@ -1132,7 +1132,8 @@ module tb_chain;
     osd_res_hold = 1'b1;
     queue_jobs(10, 10_000);
     begin
-      int limit = 30_000;
+      int limit;
+      limit = 30_000;
       while (fifo_full_cycles < 500 && limit > 0) begin
         @(posedge clk);
         limit--;
