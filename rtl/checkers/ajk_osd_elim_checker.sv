@@ -11,6 +11,7 @@ module ajk_osd_elim_checker #(
     input logic                           seq_chain_clear,
     input logic                           colgen_col_valid,
     input logic                           colgen_col_synd,
+    input logic [MAX_ROWS-1:0]            colgen_col_vec,
     input logic                           elim_out_valid,
     input logic                           elim_out_synd,
     input logic [MAX_ROWS-1:0]            elim_out_vec,
@@ -173,6 +174,55 @@ module ajk_osd_elim_checker #(
         (elim_out_valid && elim_out_synd) == (synd_wait == 1))
     else $error("elim: syndrome did not leave %0d cycles after entry", int'(cfg_rows) + PICK_LAT);
 
+    // INPUT RULES OF THE CHAIN PROOF
+    // The proof assumes these of the column stream and the row count.
+    localparam int QUIET = MAX_ROWS + 3;  // cycles a beat can stay in the chain
+
+    int   quiet_cycles;
+    logic [7:0] rows_last;
+    logic rows_moved;  // row count changed since the last clear
+    logic rows_change;
+    logic [MAX_ROWS-1:0] rows_mask;
+
+    assign rows_change = cfg_rows != rows_last;
+
+    always_comb begin
+        for (int row = 0; row < MAX_ROWS; row++) rows_mask[row] = row < int'(cfg_rows);
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            quiet_cycles <= QUIET;
+            rows_last    <= '0;
+            rows_moved   <= 1'b0;
+        end else begin
+            if (colgen_col_valid) quiet_cycles <= 0;
+            else if (quiet_cycles < QUIET) quiet_cycles <= quiet_cycles + 1;
+            rows_last  <= cfg_rows;
+            rows_moved <= !seq_chain_clear && (rows_moved || rows_change);
+        end
+    end
+
+    a_env_rows_legal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        colgen_col_valid |-> cfg_rows >= 8'd1 && int'(cfg_rows) <= MAX_ROWS)
+    else $error("elim: column entered with row count %0d", cfg_rows);
+
+    a_env_rows_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rows_change |-> !colgen_col_valid && quiet_cycles >= QUIET)
+    else $error("elim: row count changed with a beat in the chain");
+
+    a_env_rows_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        colgen_col_valid |-> !rows_moved && !(rows_change && !seq_chain_clear))
+    else $error("elim: column entered after a row count change without a clear");
+
+    a_env_column_in_code :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        colgen_col_valid && !colgen_col_synd |-> (colgen_col_vec & ~rows_mask) == '0)
+    else $error("elim: column has a bit past the code's rows");
+
 endmodule
 
 bind ajk_osd_elim ajk_osd_elim_checker #(
@@ -184,6 +234,7 @@ bind ajk_osd_elim ajk_osd_elim_checker #(
     .seq_chain_clear    (seq_chain_clear),
     .colgen_col_valid   (colgen_col_valid),
     .colgen_col_synd    (colgen_col_synd),
+    .colgen_col_vec     (colgen_col_vec),
     .elim_out_valid     (elim_out_valid),
     .elim_out_synd      (elim_out_synd),
     .elim_out_vec       (elim_out_vec),
