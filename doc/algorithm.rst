@@ -157,10 +157,15 @@ one c2 role. With T such types the rule gives:
 
 - ``W_REM`` = 1/(2T) and ``W_PAIR`` = 1/T for every type.
 
-A self-mirror type names every cluster twice (see Commit rules), so the two
-roles of a check in it carry the evidence of one region twice, and both of
-its weights are halved again. A check that no type covers is plain and keeps
-weight 1.
+A self-mirror type names every cluster twice (see Commit rules), so a check
+plays its c1 and its c2 role in the same region, with the same two pair
+slots. The rule counts those two roles like any other two, so a self-mirror
+type takes the same weights as an ordinary one. Halved weights leave an
+edge part of its check's evidence: on the four-type code, with three
+self-mirror types, every edge then gets 10/16, and cluster decoding fails
+more trials than plain BP (``make accuracy-sweep
+SWEEP_CASE=cluster_four_types``). A check that no type covers is plain and
+keeps weight 1.
 
 The codes of the latency target are the gross code, the one-type code, the
 two-type code (A = 1 + x + x², B = 1 + y + y²) and the three-type code
@@ -229,7 +234,7 @@ reported with its code.
     of a type has rows (R2, R1) and slot pairs {(2a, 1a), (2b, 1b)}.
 
 A type equal to its own mirror names every cluster twice. It is accepted,
-and software must halve its weights.
+and its weights follow the rule of Counting numbers like any other type's.
 
 Passes and schedules
 --------------------

@@ -406,13 +406,13 @@ def one_type(types, crowded):
 
 def counting_numbers(types):
     """W_REM and W_PAIR in sixteenths for same-row types that each cover every
-    check of one block row: 1/(2T) and 1/T, halved for a self-mirror type."""
+    check of one block row: 1/(2T) and 1/T. A self-mirror type gives each check
+    two roles in one region, which the rule counts like any other two roles."""
     count = len(types)
     weights = []
     for ty in types:
         assert ty["row1"] == ty["row2"]
-        scale = 2 if ty["self_mirror"] else 1
-        weights.append((round(16 / (2 * count * scale)), round(16 / (count * scale))))
+        weights.append((round(16 / (2 * count)), round(16 / count)))
     return weights
 
 
@@ -496,8 +496,7 @@ def build_cases():
     assert len(types) == 4 and [t["self_mirror"] for t in types] == [False, True, True, True]
     cases.append(Case("cluster_four_types", code,
                       ["four same-row types, one pass with four engines",
-                       "types 1 to 3 have offsets of order two, so each is its own mirror and its weights are "
-                       "halved"],
+                       "types 1 to 3 have offsets of order two, so each is its own mirror"],
                       types=types, weights=counting_numbers(types)))
 
     seed = "cluster-self-mirror"
@@ -506,7 +505,7 @@ def build_cases():
     code = two_row_bicycle("cluster_self_mirror", 12, 6, *polys)
     types = [t for t in find_types(code.slots(), 12, 6)[0] if t["self_mirror"]][:1]
     cases.append(Case("cluster_self_mirror", code,
-                      ["the type with offset x^6 is its own mirror, so its weights are halved",
+                      ["the type with offset x^6 is its own mirror",
                        "the other 4-cycles are not configured as clusters"],
                       types=types, weights=counting_numbers(types), seed=seed))
 

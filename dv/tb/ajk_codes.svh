@@ -1,7 +1,7 @@
 // Codes that the tests decode. Priors are in eighths: 37 is about p = 0.01.
 // Cluster codes that stand for real codes carry the counting numbers of the algorithm notes, in
-// sixteenths: with T same-row types over every check, W_REM = 1/(2T) and W_PAIR = 1/T, halved
-// again for a self-mirror type. The two-row codes, the sixteen-type code and the cluster_weights
+// sixteenths: with T same-row types over every check, W_REM = 1/(2T) and W_PAIR = 1/T, also
+// for a self-mirror type. The two-row codes, the sixteen-type code and the cluster_weights
 // tests keep odd weights on purpose, to exercise the weighting arithmetic.
 
 class ajk_codes;
@@ -81,7 +81,7 @@ class ajk_codes;
 
   // A = 1 + y + y^2, B = 1 + y^3 + x^6 with the identity column, types from find_types in
   // dv/scripts/gen_cases.py (case cluster_four_types). Types 1 to 3 have offsets y^3, x^6 and
-  // x^6 y^3 of order two, so each is its own mirror and its weights are halved. With three
+  // x^6 y^3 of order two, so each is its own mirror. With three
   // engines the first pass holds the ordinary type beside two self-mirror ones.
   static function ajk_code four_type(int cap = 20);
     ajk_code c = new("four_type");
@@ -94,9 +94,9 @@ class ajk_codes;
     c.add_slot(0, 1, 6, 0);
     c.add_slot(0, 2, 0, 0);
     c.add_type(0, 0, 1, 2, 0, 1, 2, 4);
-    c.add_type(0, 0, 3, 4, 4, 3, 1, 2);
-    c.add_type(0, 0, 3, 5, 5, 3, 1, 2);
-    c.add_type(0, 0, 4, 5, 5, 4, 1, 2);
+    c.add_type(0, 0, 3, 4, 4, 3, 2, 4);
+    c.add_type(0, 0, 3, 5, 5, 3, 2, 4);
+    c.add_type(0, 0, 4, 5, 5, 4, 2, 4);
     c.set_priors(37);
     c.iter_cap = cap;
     return c;
@@ -204,7 +204,7 @@ class ajk_codes;
     return c;
   endfunction
 
-  // Block 0 = 1 + x^6, so the type with delta x^6 is its own mirror and its weights are halved.
+  // Block 0 = 1 + x^6, so the type with delta x^6 is its own mirror.
   static function ajk_code self_mirror(int cap = 20);
     ajk_code c = new("self_mirror");
     c.set_geometry(12, 6, 1, 3);
@@ -214,7 +214,7 @@ class ajk_codes;
     c.add_slot(0, 1, 0, 1);
     c.add_slot(0, 1, 0, 2);
     c.add_slot(0, 2, 0, 0);
-    c.add_type(0, 0, 1, 0, 0, 1, 4, 8);
+    c.add_type(0, 0, 1, 0, 0, 1, 8, 16);
     c.set_priors(37);
     c.iter_cap = cap;
     return c;

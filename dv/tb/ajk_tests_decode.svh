@@ -519,7 +519,7 @@ class ajk_test_layered_plain_rows_types extends ajk_test;
       c.add_slot(r + 2, cluster[r][k][0], cluster[r][k][1], cluster[r][k][2]);
     end
 
-    // A self-mirror type names every cluster twice, so its weights are halved.
+    // Self-mirror types take a second pair of odd weights.
     foreach (types[t]) begin
       int halve = types[t][6];
       c.add_type(types[t][0], types[t][1], types[t][2], types[t][3], types[t][4], types[t][5],
