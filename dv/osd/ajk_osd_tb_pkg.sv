@@ -182,6 +182,10 @@ package ajk_osd_tb_pkg;
         ajk_osd_test_flush_stale_record test = new(env);
         return test;
       end
+      "flush_after_pairing": begin
+        ajk_osd_test_flush_after_pairing test = new(env);
+        return test;
+      end
       "random_traffic_flush": begin
         ajk_osd_test_random_traffic test = new(env, "random_traffic_flush", 1);
         return test;

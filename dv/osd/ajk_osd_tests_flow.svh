@@ -748,6 +748,8 @@ endclass
 // with_flush, the phases that run to their end are also drained at random points.
 class ajk_osd_test_random_traffic extends ajk_osd_test;
   bit with_flush;
+  bit pause_synd;  // no further syndrome packet is offered
+  bit sending;  // send_paced has packets left
 
   function new(ajk_osd_env env, string name = "random_traffic", bit with_flush = 0);
     super.new(name, env);
@@ -772,15 +774,51 @@ class ajk_osd_test_random_traffic extends ajk_osd_test;
     if (sources_busy(synds, softs)) fail($sformatf("the sources did not settle %s", when));
   endtask
 
-  // The drain of a block alone in traffic: ENABLE cleared, the records that the sources owe for
-  // packets already taken delivered, as the decoder's DRAINED would ensure, a flush, and ENABLE
-  // set again once the block is idle. Packets refused meanwhile stay offered.
+  // Both lists in order, with the syndrome source held between packets while pause_synd is set.
+  task send_paced(ajk_osd_packet synds[$], ajk_osd_packet softs[$]);
+    fork
+      foreach (synds[n]) begin
+        while (pause_synd) env.wait_cycles(1);
+        env.send_packet(synds[n]);
+      end
+      foreach (softs[n]) begin
+        if (softs[n].after != null) wait (softs[n].after.sent);
+        env.send_packet(softs[n]);
+      end
+    join
+  endtask
+
+  // The drain of a block alone in traffic: no further syndrome packet offered, ENABLE cleared,
+  // the records that the sources owe for packets already taken delivered, as the decoder's
+  // DRAINED would ensure, a flush, and ENABLE set again once the block is idle. The syndrome
+  // source stops first because a packet offered while a disabled block is about to retire a
+  // record may be let in and pair with it, which the interface leaves open.
   task drain_in_traffic(ajk_osd_packet synds[$], ajk_osd_packet softs[$], string when);
     int waiting = 0;
+    longint unsigned start = env.cycle();
+    pause_synd = 1;
+    forever begin
+      if (env.synd.lock.try_get()) begin
+        env.synd.lock.put();
+        break;
+      end
+      if (env.cycle() - start > 50_000) begin
+        fail($sformatf("the syndrome source did not stop %s", when));
+        break;
+      end
+      env.wait_cycles(1);
+    end
     env.set_enable(0, 0);
     env.wait_cycles($urandom_range(200, 0));
     wait_sources(synds, softs, when);
     env.flush(when);
+    // nothing can reach the block now, so it must be idle once the flush has ended
+    begin
+      bit [31:0] status;
+      env.read_status(status);
+      if (!status[AJK_OSD_STAT_IDLE])
+        fail($sformatf("STATUS 0x%08x right after the flush %s ended: not idle", status, when));
+    end
     wait_sources(synds, softs, when);
     while (!env.sb.drained()) env.wait_cycles(1);
     env.wait_idle(when);
@@ -788,6 +826,7 @@ class ajk_osd_test_random_traffic extends ajk_osd_test;
     foreach (softs[n]) waiting += !softs[n].taken;
     $display("[%0d] drained %s, %0d packets and records not yet taken", env.cycle(), when, waiting);
     env.set_enable(1);
+    pause_synd = 0;
   endtask
 
   function ajk_code pick_code(int phase);
@@ -867,13 +906,18 @@ class ajk_osd_test_random_traffic extends ajk_osd_test;
       if (phase % 3 == 1 || (with_flush && !with_reset)) begin
         // drained in mid-traffic, then enabled again
         int drains = (phase % 3 == 1 && !with_flush) ? 1 : $urandom_range(3, 1);
+        sending = 1;
         fork
-          env.send_streams(synds, softs);
+          begin
+            send_paced(synds, softs);
+            sending = 0;
+          end
         join_none
         for (int n = 0; n < drains; n++) begin
           env.wait_cycles(with_flush ? $urandom_range(600, 20) : $urandom_range(2_000, 100));
           drain_in_traffic(synds, softs, $sformatf("in random traffic, phase %0d", phase));
         end
+        while (sending) env.wait_cycles(1);
         env.wait_drained();
       end else if (!with_reset) run(synds, softs);
       else begin

@@ -123,6 +123,13 @@ class ajk_osd_test_flush_case extends ajk_osd_test;
     end
     env.finish_flush(when);
     env.res_mon.ready_pct = 70;
+    // a refused packet leaves the block idle once the flush has ended
+    if (!offer_record) begin
+      bit [31:0] status;
+      env.read_status(status);
+      if (!status[AJK_OSD_STAT_IDLE])
+        fail($sformatf("STATUS 0x%08x right after the flush %s ended: not idle", status, when));
+    end
   endtask
 
   // After the flush: a stray record is retired at once, the block is idle, and an offered
@@ -705,5 +712,82 @@ class ajk_osd_test_flush_stale_record extends ajk_osd_test_flush_case;
       check_round(when);
     end
     good_jobs(2);
+  endtask
+endclass
+
+// ENABLE is 0 and a packet of the next job is offered while the block pairs a record with the
+// packet before it, and a flush is written a few cycles after that record's last beat. The
+// offered packet opens a new job and stays out. In half the rounds a lone record waits behind
+// held results as well, which lets the packet in: the flush must then retire it. Either way the
+// block is idle once the flush has ended.
+class ajk_osd_test_flush_after_pairing extends ajk_osd_test_flush_case;
+  function new(ajk_osd_env env);
+    super.new("flush_after_pairing", env);
+  endfunction
+
+  virtual task body();
+    setup();
+    env.program_ok(cfg);
+    good_jobs(1);
+    for (int round = 0; round < 8; round++) begin
+      ajk_osd_packet synd;
+      ajk_osd_packet record;
+      ajk_osd_packet next;
+      ajk_osd_packet next_record;
+      ajk_osd_packet lost;
+      ajk_osd_packet lone;
+      bit [31:0] status;
+      bit with_lone = (round >= 4);
+      bit taken;
+      string when = $sformatf("%0d cycles after a record paired while disabled%s", round % 4,
+                              with_lone ? ", behind held results and a lone record" : "");
+      start_round();
+      make_job(synd, record);
+      make_job(lost, lone);
+      make_job(next, next_record);
+      if (with_lone) hold_three_jobs();
+      env.send_packet(synd);
+      env.set_enable(0, 0);
+      fork
+        env.send_packet(next, -1, 1);
+      join_none
+      env.wait_cycles(20);
+
+      // Behind held results a bank may stay taken, so the records go in once the stream moves.
+      lone.after = null;
+      record.after = with_lone ? lone : null;
+      fork
+        if (with_lone) env.send_packet(lone, -1, 1);
+        env.send_packet(record, -1, 1);
+      join_none
+      if (with_lone) begin
+        want(AJK_OSD_JOB_UNPAIRED_SOFT, lone.tag);
+        env.wait_cycles(200);
+        env.res_mon.hold = 0;
+      end
+      want(AJK_OSD_JOB_OK, synd.tag);
+      while (!record.sent) env.wait_cycles(1);
+      env.wait_cycles(round % 4);
+      env.flush(when);
+      env.read_status(status);
+      if (!status[AJK_OSD_STAT_IDLE])
+        fail($sformatf("STATUS 0x%08x right after the flush %s ended: not idle", status, when));
+      while (!env.sb.drained()) env.wait_cycles(1);
+      env.wait_cycles(100);
+      taken = next.first_beat_cycle != 0;
+      if (taken && !with_lone)
+        fail($sformatf("the next job's packet was taken with ENABLE 0, %s", when));
+      if (taken) want(AJK_OSD_JOB_UNPAIRED_SYND, next.tag);
+      env.wait_idle(when);
+      env.check_counters(when);
+      env.program_ok(cfg, 0);
+      if (!taken) begin
+        while (!next.sent) env.wait_cycles(1);
+        env.send_packet(next_record);
+        env.wait_drained();
+        want(AJK_OSD_JOB_OK, next.tag);
+      end
+      check_round(when);
+    end
   endtask
 endclass
