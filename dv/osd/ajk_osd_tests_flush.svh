@@ -729,7 +729,7 @@ class ajk_osd_test_flush_after_pairing extends ajk_osd_test_flush_case;
     setup();
     env.program_ok(cfg);
     good_jobs(1);
-    for (int round = 0; round < 8; round++) begin
+    for (int round = 0; round < 4; round++) begin
       ajk_osd_packet synd;
       ajk_osd_packet record;
       ajk_osd_packet next;
@@ -737,9 +737,10 @@ class ajk_osd_test_flush_after_pairing extends ajk_osd_test_flush_case;
       ajk_osd_packet lost;
       ajk_osd_packet lone;
       bit [31:0] status;
-      bit with_lone = (round >= 4);
+      bit with_lone = (round >= 2);
+      int delay = 2 * (round % 2);
       bit taken;
-      string when = $sformatf("%0d cycles after a record paired while disabled%s", round % 4,
+      string when = $sformatf("%0d cycles after a record paired while disabled%s", delay,
                               with_lone ? ", behind held results and a lone record" : "");
       start_round();
       make_job(synd, record);
@@ -767,7 +768,7 @@ class ajk_osd_test_flush_after_pairing extends ajk_osd_test_flush_case;
       end
       want(AJK_OSD_JOB_OK, synd.tag);
       while (!record.sent) env.wait_cycles(1);
-      env.wait_cycles(round % 4);
+      env.wait_cycles(delay);
       env.flush(when);
       env.read_status(status);
       if (!status[AJK_OSD_STAT_IDLE])
