@@ -125,7 +125,8 @@ module ajk_osd_host #(
     wire [4:0] host_regs_lambda;
     wire [63:0] host_regs_cost;
 
-    // COUNTED EVENTS
+    // COUNTED EVENTS AND HOLD
+    wire host_regs_ctrl_hold;
     wire host_synd_packet_done;
     wire host_soft_record_done;
     wire host_result_sent;
@@ -178,6 +179,7 @@ module ajk_osd_host #(
         .host_result_bypass    (host_result_bypass),
         .host_regs_enable      (cfg_enable),
         .host_regs_flush       (host_flush),
+        .host_regs_ctrl_hold   (host_regs_ctrl_hold),
         .host_regs_lift_l      (host_regs_lift_l),
         .host_regs_lift_m      (host_regs_lift_m),
         .host_regs_block_rows  (host_regs_block_rows),
@@ -270,6 +272,7 @@ module ajk_osd_host #(
         .cfg_soft_beats       (cfg_soft_beats),
         .order_bank_free      (order_bank_free),
         .host_flush           (host_flush),
+        .host_regs_ctrl_hold  (host_regs_ctrl_hold),
         .host_soft_beat       (host_soft_beat),
         .host_soft_first      (host_soft_first),
         .host_soft_data       (host_soft_data),

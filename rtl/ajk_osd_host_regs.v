@@ -47,6 +47,7 @@ module ajk_osd_host_regs #(
     // CONTROL
     output wire host_regs_enable,
     output wire host_regs_flush,
+    output wire host_regs_ctrl_hold,
 
     // RAW CONFIGURATION
     output wire [     3:0] host_regs_lift_l,
@@ -229,6 +230,11 @@ module ajk_osd_host_regs #(
     wire host_regs_wr_ctrl_write = host_regs_wr_exec && !host_regs_wr_reject && host_regs_wr_sel_ctrl;
     wire host_regs_wr_commit = host_regs_wr_ctrl_write && host_regs_wr_enable_rise;
     wire host_regs_flush_start = host_regs_wr_ctrl_write && host_regs_wr_flush;
+
+    // A commit rewrites the beat counts and sizes that a record in progress is read with,
+    // and it starts on an idle block. The soft input therefore starts no record while a
+    // CTRL write is decided or a commit runs. The syndrome input is closed then anyway.
+    wire host_regs_ctrl_busy = host_regs_committing || (host_regs_wr_exec && host_regs_wr_sel_ctrl);
     wire host_regs_commit_end = (host_regs_wr_state_q == WR_COMMIT) && host_commit_done;
     wire host_regs_commit_pass = (host_commit_error == AJK_OSD_CERR_NONE);
 
@@ -480,6 +486,7 @@ module ajk_osd_host_regs #(
     assign host_regs_commit_start = host_regs_commit_start_q;
     assign host_regs_enable       = host_regs_enable_q;
     assign host_regs_flush        = host_regs_flush_q;
+    assign host_regs_ctrl_hold    = host_regs_ctrl_busy;
 
     assign host_regs_lift_l       = host_regs_lift_l_q;
     assign host_regs_lift_m       = host_regs_lift_m_q;

@@ -18,6 +18,7 @@ module ajk_osd_host_soft (
     // FLOW CONTROL
     input wire order_bank_free,
     input wire host_flush,
+    input wire host_regs_ctrl_hold,
 
     // BEATS
     output wire        host_soft_beat,
@@ -50,9 +51,10 @@ module ajk_osd_host_soft (
     reg [1:0] host_soft_error_q;
 
     // The first beat is held off for two cycles after a record ends, so that the
-    // order unit has counted that record before its bank is seen as free. A flush
-    // closes the input, and ends a record in progress at once as short.
-    wire host_soft_start_open = host_soft_live_q && order_bank_free && !(|host_soft_settle_q);
+    // order unit has counted that record before its bank is seen as free, and while a
+    // commit may change the record's length. A flush closes the input, and ends a
+    // record in progress at once as short.
+    wire host_soft_start_open = host_soft_live_q && order_bank_free && !(|host_soft_settle_q) && !host_regs_ctrl_hold;
     wire host_soft_ready = !host_flush && (host_soft_receiving_q || host_soft_start_open);
     wire host_soft_accept = s_axis_soft_tvalid && host_soft_ready;
     wire host_soft_end = host_soft_accept && s_axis_soft_tlast;

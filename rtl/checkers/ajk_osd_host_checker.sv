@@ -82,9 +82,10 @@ module ajk_osd_host_checker #(
     input logic [ 1:0] order_rec_count,
     input logic [ 1:0] seq_rec_waiting,
 
-    // FLUSH
+    // FLUSH AND COMMIT HOLD
     input logic host_flush,
     input logic host_empty,
+    input logic host_regs_ctrl_hold,
 
     // CORE AND OUTPUT UNIT
     input logic                seq_busy,
@@ -542,8 +543,18 @@ module ajk_osd_host_checker #(
 
     a_soft_not_gated :
     assert property (@(posedge clk) disable iff (!rst_n)
-        $past(rst_n) && !host_soft_receiving && order_bank_free && !host_flush |-> s_axis_soft_tready)
-    else $error("osd host: soft record refused with a bank free and no flush");
+        $past(rst_n) && !host_soft_receiving && order_bank_free && !host_flush && !host_regs_ctrl_hold |->
+            s_axis_soft_tready)
+    else $error("osd host: soft record refused with a bank free, no flush and no commit");
+
+    a_soft_no_start_in_commit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        soft_fire && !in_record |-> !host_regs_ctrl_hold && !committing)
+    else $error("osd host: soft record started during a CTRL write or a commit");
+
+    a_cfg_between_records :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(cfg_bundle) |-> !in_record && !in_packet)
+    else $error("osd host: derived configuration changed with a record or packet partly received");
 
     a_soft_through_tlast :
     assert property (@(posedge clk) disable iff (!rst_n) in_record && !host_flush |-> s_axis_soft_tready)
