@@ -666,7 +666,11 @@ except the first beat, which is always given so that a record taken before
 the first commit still opens a bank. The beats reach these units one cycle
 after they are accepted. The host holds the first beat of a record off while
 ``host_soft_done`` is 1 and in the cycle after, because ``order_bank_free``
-and ``order_rec_count`` count the record that ended only from then on.
+and ``order_rec_count`` count the record that ended only from then on. It
+also holds it off while a ``CTRL`` write is decided and while a commit runs,
+because the commit sets the beat count and the column count that a record in
+progress is read with. The syndrome input is closed then anyway, since a
+commit starts only on an idle, disabled block.
 
 =======================  =====  ======================================================
 signal                   width  meaning
