@@ -274,7 +274,6 @@ module ajk_host_commit #(
     );
 
     // REPORTED CODE
-
     reg [3:0] host_commit_first_error;
     integer rule;
 
