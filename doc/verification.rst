@@ -508,8 +508,8 @@ The flush tests, ``disabled_record_retired`` and ``random_traffic_flush``
 run in ``osd_small`` only. A flush, pairing and the ``ENABLE`` rules do not
 depend on the sizes, and a job decodes there in a few hundred cycles, which
 keeps the CI run within its budget. In ``make test`` (``osd-test``) each of
-the nine flush and disabled-record tests simulates 2,000 to 6,400 cycles,
-and ``random_traffic_flush`` about 11,000.
+the ten flush and disabled-record tests simulates 2,000 to 7,500 cycles,
+and ``random_traffic_flush`` about 12,400.
 
 The scoreboard applies a flush on the cycle of the write's response. It
 closes a packet or record in progress as short with the tag of its first
@@ -521,7 +521,11 @@ between the write's response and the last ``CTRL`` read that still saw
 ``FLUSH`` at 1 fails the test. Each flush test also checks the errors and
 tags of its results, in order, against a list written from the interface
 apart from the scoreboard. A round behind three held jobs keeps the core
-busy, so that the flush must still run while a beat is offered.
+busy, so that the flush must still run while a beat is offered. The random
+drains stop offering syndrome packets before they clear ``ENABLE`` and wait
+for the records the sources owe, as the decoder's ``DRAINED`` would, before
+they flush. The ``orphan`` seed of ``random_traffic`` reaches a drain with a
+packet whose record was lost.
 
 Three more benches cover what the ports show least:
 
@@ -610,6 +614,11 @@ Three more benches cover what the ports show least:
      - ``flush_refused``
    * - reset in a flush, then every port in the first cycle after it
      - ``flush_reset``
+   * - flush a few cycles after a record pairs while disabled and the next
+       packet is offered; behind held results and a lone record that packet
+       is let in and the flush retires it; the block is idle once the flush
+       ends
+     - ``flush_after_pairing``, ``random_traffic_flush``
    * - drain of a block alone with a packet whose record was lost; a stale
        record after a flush, then a job of its tag; drains at random points
        in random traffic
@@ -638,8 +647,10 @@ follows:
   as waiting, so the rule of Enable, idle and flow control lets a syndrome
   packet offered in that window in, and the record then waits for it. This
   case is not tested. A flush round offers either a packet or a record,
-  never both, and a record offered in the first cycle after reset is held
-  after its first beat.
+  never both, a record offered in the first cycle after reset is held
+  after its first beat, and the random drains stop the syndrome source. A
+  random drain that did not stop it showed the case: a record that arrived
+  after a flush paired with a duplicate packet let in this way.
 - The conflict row for ``ENABLE`` cleared with a lone record held says that
   the next packet is accepted. With the core free the record is retired
   when ``ENABLE`` clears, as the section's text says, and
