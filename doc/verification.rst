@@ -246,8 +246,8 @@ every test. A test runs on every build its row names.
 Cluster engines
 ~~~~~~~~~~~~~~~
 
-The rows below run in the builds ``default``, ``no_soft``, ``engines1``,
-``engines2`` and ``engines4`` unless a row says otherwise.
+The rows below run in the ``default`` build and in the engine builds that
+the rules of section Builds in CI give them.
 
 .. list-table::
    :header-rows: 1
@@ -286,7 +286,8 @@ The rows below run in the builds ``default``, ``no_soft``, ``engines1``,
      - none
    * - ``STORAGE`` counted per engine, so a configuration can commit with
        more engines and fail with fewer
-     - ``commit_rules`` in every build, and the model self-test
+     - ``commit_rules`` in every build but ``no_soft``, and the model
+       self-test
      - none
    * - ``ID.CLU_ENGINES``
      - ``reg_access`` in every build
@@ -346,6 +347,74 @@ finding  tests                           cover points
          ``cluster_weights_pass``
 =======  ==============================  ==========================================
 
+Builds in CI
+------------
+
+Every row of the test list runs in the ``default`` build. A row runs in
+another build only where it reaches logic that differs there. The rules
+below give the builds column of every row.
+
+``no_cluster`` has no cluster engine. Its registers read ``TYPES``,
+``TYPE`` and ``WEIGHT`` as 0, its commit checks no cluster rule, its
+message memory has fewer planes, its variable unit merges no cluster
+messages and its sequencer walks no cluster pass. A row runs there when it:
+
+- reads the register image or commits (``reg_access``, ``commit_rules``,
+  ``reg_rules_edges``, ``commit_order``, ``review_commit_then_job``,
+  ``reset_in_commit``),
+- decodes plain codes through the message memory and the variable unit
+  (``decode_gross``, ``decode_random_codes``, ``saturating_priors``,
+  ``lift_one``, ``lift_max``, ``layered_plain_9x9``),
+- decodes codes whose cluster types the build ignores
+  (``random_cluster_codes``),
+- aborts inside the plain pass walk (``abort_mid_iteration``,
+  ``abort_in_check``),
+- measures the plain schedule (``latency``, ``throughput``),
+- or mixes all of these at random (``stress``, ``soak_reset``).
+
+``no_soft`` has no soft stream, no oscillation counters and no soft half in
+the output buffers, and reads 0 in ``ID.SOFT``. A row runs there when it:
+
+- holds, aborts or drains results in the output buffers
+  (``output_backpressure``, ``abort_result_waiting``,
+  ``reconfig_soft_waiting``, ``drained_status``),
+- sends packets that get empty results (``packet_errors``),
+- resets with results held (``reset_traffic``, ``reset_in_commit``),
+- reads ``ID`` (``reg_access``),
+- measures latency and interval (``latency``, ``throughput``),
+- or decodes without the oscillation counters on a cluster code and at
+  random (``cluster_one_type``, ``random_cluster_codes``, ``stress``,
+  ``soak_reset``).
+
+The engine builds differ from the default build's three engines in the
+cluster unit's engine count, the commit's grouping of types into passes,
+the sequencer's pass walk and the message memory's planes. In flooding a
+pass holds up to ``CLU_ENGINES`` adjacent types of one row pair, and in
+layered every type is a pass of its own. We call k the longest run of
+adjacent types of one row pair in a row's flooding codes. A row runs in:
+
+- ``engines1`` when k is 2 or more,
+- ``engines2`` when k is 3 or more,
+- ``engines4`` when k is 4 or more,
+- all three when it reads ``ID.CLU_ENGINES`` or commits against the
+  per-engine ``STORAGE`` (``reg_access``, ``commit_rules``,
+  ``reset_in_commit``), numbers entries per engine or draws its row pairs
+  and types at random (``review_fold2_engines``, ``review_row_pairs``,
+  ``review_abort_fold2``, ``review_commit_then_job``,
+  ``random_cluster_codes``), or leaves engines idle on purpose
+  (``cluster_idle_engine``).
+
+Below these thresholds the passes are the same as in the default build, and
+the rest of the engine-count logic (engines beside engine 0 left idle) is
+reached in the default build. A code with one type per row pair, or one
+that runs only layered, therefore runs in no engine build. ``soak_reset``
+runs its random codes of up to sixteen types in ``engines4`` too.
+
+The two soak tests run 500 (``soak``) and 300 (``soak_reset``) jobs in
+``make test`` and the mutant runs, on their fixed seeds. ``make soak`` runs
+every soak row at its full length of 3,000 and 1,000 jobs, in every build
+its row names, and is run for a release.
+
 Coverage run
 ------------
 
@@ -361,8 +430,21 @@ was hit each fail the target.
 ===============  ==============================================================
 build            tests
 ===============  ==============================================================
-``default``      every row of the test list that names the build, except
-                 ``accuracy_reduced``
+``default``      ``reg_access``, ``commit_rules``, ``reg_rules_edges``,
+                 ``commit_order``, ``review_commit_then_job``,
+                 ``review_fold2_engines``, ``lift_one``, ``lift_max``, the
+                 five ``layered_*`` tests, ``zero_syndrome``,
+                 ``rank_deficient``, ``saturating_priors``,
+                 ``cluster_sixteen_saturating``, ``cluster_idle_engine``,
+                 ``cluster_twelve_types``, ``cluster_pass_break``,
+                 ``cluster_overlapping``, ``cluster_self_mirror``,
+                 ``cluster_weights``, the ten ``abort_*`` tests,
+                 ``review_abort_fold2``, ``output_backpressure``,
+                 ``reconfig_soft_waiting``, ``throughput``,
+                 ``packet_errors``, ``packet_lengths``, ``enable_mid_packet``,
+                 ``drained_status``, the five ``reset_*`` tests, ``stress``,
+                 ``random_cluster_codes``, ``decode_random_codes`` and
+                 ``soak_reset``, each on its first seed
 ``no_cluster``   ``reg_access``, ``commit_rules``, ``decode_random_codes``
                  (third seed), ``layered_plain_9x9``, ``abort_in_check``,
                  ``packet_errors``, ``stress``
@@ -372,14 +454,20 @@ build            tests
                  seed)
 ===============  ==============================================================
 
-The reduced accuracy run is left out because it is the longest run and
-reached no line, branch or bin that the other runs missed. The two smaller
-builds run the tests that reach what differs in them: the register image
-without cluster types and plain rows only, and the output buffers without a
-soft stream. The three Verilator builds run side by side,
-because the compile of one keeps only about two cores busy. In the parallel
-test command each build compiles one file at a time beside the other
-targets, to keep the memory of the three compiles within the machine.
+The default build runs a subset of the rows, chosen so that the merged line
+and branch coverage stay at least 95% and every bin is hit. It leaves out
+the second seeds and engine seeds of tests measured on their first seed,
+the cluster tests whose codes the pass tests and the random codes already
+reach, the latency and accuracy measurements, and ``soak``, for which the
+random rows and ``soak_reset`` stand. ``make test`` runs every row. The two
+smaller builds run the tests that reach what differs in them: the register
+image without cluster types and plain rows only, and the output buffers
+without a soft stream. ``soak_reset`` runs its CI length of 300 jobs here.
+
+The Verilator step of each build runs on one thread, and its C++ compile
+runs as a sub-make that takes the cores of the make call. The builds
+compile one after another, because a compile of the default build takes
+up to 5 GB.
 
 Accuracy run
 ------------
@@ -397,9 +485,8 @@ is printed beside it.
 Known gaps
 ----------
 
-- ``make coverage`` leaves out ``soak``, whose 3,000 jobs ran past the
-  15-minute limit of a coverage run. ``soak_reset`` runs the same generator
-  with resets and is measured.
+- ``make coverage`` leaves out ``soak``. ``soak_reset`` runs the same
+  generator with resets and is measured.
 - ``make coverage`` measures only the three shipped builds. The builds with
   one, two and four engines are checked against the model by ``make test``
   and add nothing to the coverage figures.
