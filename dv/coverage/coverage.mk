@@ -23,20 +23,47 @@ COV_SOURCES   := $(shell cat rtl/ajk.f rtl/ajk_checkers.f dv/formal/ajk_formal_c
                  dv/formal/ajk_formal_checkers.f dv/tb/ajk_tb.f
 
 # BUILDS AND TESTS
-# The default build runs every row of the test list that names it, except the reduced accuracy
-# run, which is the longest and reaches no line, branch or bin that the others miss, and soak,
-# whose 3,000 jobs ran past the 15-minute limit of a coverage run. soak_reset runs the same
-# generator with resets and is measured instead. make test runs both in every build they name.
-# The other two builds run the tests that reach what differs in them: plain rows only, the register image
-# without cluster types, and output buffers without a soft stream.
+# Coverage is measured on a subset of the rows, chosen so that merged line and branch coverage
+# stay at least 95% and every covergroup bin is hit. The default build runs the rows below,
+# grouped by what they reach. Left out are second seeds and engine seeds of tests that are
+# measured on their first seed, the cluster tests whose codes the pass tests and the random
+# codes already cover, the latency and accuracy measurements, and soak, which the random rows
+# and soak_reset stand for. make test runs every row.
+# The other two builds run the tests that reach what differs in them: plain rows only, the
+# register image without cluster types, and output buffers without a soft stream.
 COV_BUILDS            := default no_cluster no_soft
 COV_PARAMS_default    :=
 COV_PARAMS_no_cluster := -GCLUSTER_ENABLE=0
 COV_PARAMS_no_soft    := -GSOFT_OUTPUT_ENABLE=0
 
-COV_TESTS_default    := $(shell awk 'NF >= 5 && $$1 ~ /^[a-z]/ && $$1 != "accuracy_reduced" && $$1 != "soak" && \
-                          ($$4 == "all" || $$4 ~ /(^|,)default(,|$$)/) { print $$1 "." $$2 }' \
-                          $(COV_TEST_LIST))
+# registers and commits
+COV_TESTS_default := reg_access.base commit_rules.base reg_rules_edges.base commit_order.base \
+                     review_commit_then_job.base review_fold2_engines.base
+# lifts and schedules
+COV_TESTS_default += lift_one.base lift_max.base layered_plain_9x9.base layered_lift_max.base \
+                     layered_cross_row.base layered_three_types.base layered_plain_rows_types.base
+# outcomes and saturation
+COV_TESTS_default += zero_syndrome.base rank_deficient.base saturating_priors.base \
+                     cluster_sixteen_saturating.base
+# cluster passes, shared columns, mirrors and weights
+COV_TESTS_default += cluster_idle_engine.base cluster_twelve_types.base cluster_pass_break.base \
+                     cluster_overlapping.base cluster_self_mirror.base cluster_weights.base
+# aborts
+COV_TESTS_default += abort_before_first.base abort_mid_iteration.base abort_in_check.base \
+                     abort_layered.base abort_result_waiting.base abort_next_buffered.base \
+                     abort_wrong_tag.base abort_after_final.base abort_cluster_pass.base \
+                     abort_ignored.base review_abort_fold2.base
+# streams and packets
+COV_TESTS_default += output_backpressure.base reconfig_soft_waiting.base throughput.base \
+                     packet_errors.base packet_lengths.base enable_mid_packet.base \
+                     drained_status.base
+# resets
+COV_TESTS_default += reset_traffic.base reset_aimed.base reset_first_cycle.base \
+                     reset_in_commit.base reset_in_write.base
+# random mixes
+COV_TESTS_default += stress.base random_cluster_codes.base decode_random_codes.base \
+                     soak_reset.base
+
 COV_TESTS_no_cluster := reg_access.base commit_rules.base decode_random_codes.third \
                         layered_plain_9x9.base abort_in_check.base packet_errors.base \
                         stress.base
@@ -55,15 +82,13 @@ cov_test  = $(basename $(notdir $(1)))
 cov_seed  = $(COV_SEED_$(notdir $(1)))
 
 # Slow (construction) code is compiled without optimization: it is most of the C++ and runs once.
-# The three builds run side by side, each with a third of the jobs, because the compile of one
-# keeps only about two cores busy and three at full width would not fit in memory. Beside other
-# targets in a parallel make call each build is one job of the jobserver and compiles one file at
-# a time, because a compile of the default build takes up to 5 GB.
-COV_BUILD_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),1,$(shell echo $$(( ($(JOBS) + 2) / 3 ))))
-COV_VERILATOR = verilator --binary --timing --assert --coverage-line --coverage-user \
+# Verilator writes the C++ and the compile runs as a sub-make of this call, so that it takes the
+# cores of the call's jobserver. The builds compile one after another to bound memory, because a
+# default-build compile takes up to 5 GB.
+COV_VERILATOR = verilator --main --exe --timing --assert --coverage-line --coverage-user \
   -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/model -Idv/formal \
-  --top-module tb --output-split 30000 -j $(COV_BUILD_JOBS) --build-jobs $(COV_BUILD_JOBS) \
-  -CFLAGS -I$(abspath dv/model) -MAKEFLAGS "-j$(COV_BUILD_JOBS) OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1"
+  --top-module tb --output-split 30000 --verilate-jobs 1 -CFLAGS -I$(abspath dv/model)
+COV_CXX_FLAGS = OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1
 
 .PHONY: coverage coverage-build
 
@@ -73,24 +98,31 @@ coverage: coverage-build
 	    missing="$$missing $$run"; fi; done; \
 	if [ -n "$$missing" ]; then echo "coverage: not in $(COV_TEST_LIST):$$missing"; exit 1; fi
 	@rm -rf $(COV_RUN_DIR)
-	@$(MAKE) --no-print-directory -f dv/coverage/coverage.mk BUILD=$(BUILD) -k $(SUB_JOBS) \
+	@$(MAKE) --no-print-directory -f Makefile BUILD=$(BUILD) -k $(SUB_JOBS) \
 	  $(addprefix $(COV_RUN_DIR)/,$(addsuffix .status,$(COV_RUNS))) || true
+	@echo "coverage: runs took $(call cpu_total,$(COV_RUN_DIR))"
 	@python3 dv/coverage/coverage_report.py --runs $(COV_RUN_DIR) --tests $(COV_TEST_LIST) \
 	  --exclude $(COV_EXCLUDE) --target $(COV_TARGET) --out $(COV_BUILD) $(COV_RUNS)
 
 coverage-build:
-	@$(MAKE) --no-print-directory -f dv/coverage/coverage.mk BUILD=$(BUILD) JOBS=$(JOBS) \
-	  COV_BUILD_JOBS=$(COV_BUILD_JOBS) $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(words $(COV_BUILDS))) \
-	  $(foreach b,$(COV_BUILDS),$(COV_BUILD)/obj_$(b)/Vtb)
+	@for build in $(COV_BUILDS); do \
+	  $(MAKE) --no-print-directory -f Makefile BUILD=$(BUILD) $(SUB_JOBS) $(COV_BUILD)/obj_$$build/Vtb || exit 1; \
+	done
 
+# The Verilator step and the compile are timed apart.
 $(COV_BUILD)/obj_%/Vtb: $(COV_SOURCES)
 	@mkdir -p $(COV_BUILD)
 	@rm -rf $(COV_BUILD)/obj_$*
-	@$(COV_VERILATOR) $(COV_PARAMS_$*) $(COV_FILES) $(COV_MODEL_C) -Mdir $(COV_BUILD)/obj_$* -o Vtb \
-	  > $(COV_BUILD)/build_$*.log 2>&1 || \
+	@$(TIMED) $(COV_BUILD)/build_$*.verilate.time $(COV_VERILATOR) $(COV_PARAMS_$*) $(COV_FILES) \
+	  $(COV_MODEL_C) -Mdir $(COV_BUILD)/obj_$* -o Vtb > $(COV_BUILD)/build_$*.log 2>&1 || \
 	  { grep -E '^%Error' $(COV_BUILD)/build_$*.log; \
 	    echo "coverage: the $* testbench does not build, see $(COV_BUILD)/build_$*.log"; exit 1; }
-	@echo "coverage: built $*"
+	@$(TIMED) $(COV_BUILD)/build_$*.compile.time $(MAKE) --no-print-directory -C $(COV_BUILD)/obj_$* \
+	  -f Vtb.mk $(COV_CXX_FLAGS) Vtb >> $(COV_BUILD)/build_$*.log 2>&1 || \
+	  { grep -E 'error' $(COV_BUILD)/build_$*.log | head -n 20; \
+	    echo "coverage: the $* testbench does not compile, see $(COV_BUILD)/build_$*.log"; exit 1; }
+	@echo "coverage: built $* in $(call cpu_seconds,$(COV_BUILD)/build_$*.verilate.time) (Verilator)" \
+	  "and $(call cpu_seconds,$(COV_BUILD)/build_$*.compile.time) (C++)"
 
 # One run: the status file holds pass or fail, and the coverage data lands beside it. A failed
 # $error is logged and the run goes on to the end, so that its coverage is still written. The
@@ -98,13 +130,13 @@ $(COV_BUILD)/obj_%/Vtb: $(COV_SOURCES)
 .SECONDEXPANSION:
 $(COV_RUN_DIR)/%.status: $$(COV_BUILD)/obj_$$(call cov_build,$$*)/Vtb
 	@mkdir -p $(@D)
-	@ulimit -v $(COV_MEMORY_KB); timeout $(COV_TIMEOUT) $< +TEST=$(call cov_test,$*) \
+	@ulimit -v $(COV_MEMORY_KB); $(TIMED) $(COV_RUN_DIR)/$*.time timeout $(COV_TIMEOUT) $< +TEST=$(call cov_test,$*) \
 	  +verilator+seed+$(call cov_seed,$*) +verilator+rand+reset+2 +verilator+error+limit+100 \
-	  +verilator+coverage+file+$(COV_RUN_DIR)/$*.dat \
+	  +verilator+coverage+file+$(COV_RUN_DIR)/$*.dat $(call dv_length,$(call cov_test,$*)) \
 	  > $(COV_RUN_DIR)/$*.log 2>&1; \
 	status=$$?; \
 	if [ $$status -eq 124 ]; then echo "wall-clock limit of $(COV_TIMEOUT) s" >> $(COV_RUN_DIR)/$*.log; fi; \
 	if [ $$status -eq 0 ] && ! grep -q '%Error' $(COV_RUN_DIR)/$*.log && \
 	  grep -q "^TEST PASSED $(call cov_test,$*)$$" $(COV_RUN_DIR)/$*.log; \
 	then echo pass > $@; else echo fail > $@; fi; \
-	echo "coverage run $* $$(cat $@)"
+	echo "coverage run $* $$(cat $@) in $(call cpu_seconds,$(COV_RUN_DIR)/$*.time)"
