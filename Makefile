@@ -43,11 +43,15 @@ lint:
 	@echo "lint: Verilator and slang clean on $(CHECK_BUILDS)"
 
 lint-verilator-%:
-	@verilator --lint-only -Wall -Irtl/include rtl/lint_waivers.vlt -f $(RTL_F) --top-module $(TOP) \
-	  $(PARAMS_$*) && echo "lint verilator $*: clean"
+	@mkdir -p $(BUILD)/lint
+	@$(TIMED) $(BUILD)/lint/verilator_$*.time verilator --lint-only -Wall -Irtl/include rtl/lint_waivers.vlt \
+	  -f $(RTL_F) --top-module $(TOP) $(PARAMS_$*) && \
+	  echo "lint verilator $*: clean in $(call cpu_seconds,$(BUILD)/lint/verilator_$*.time)"
 
 lint-slang-%:
-	@slang -Irtl/include -f $(RTL_F) --top $(TOP) $(PARAMS_$*) -Wextra -Werror -q && echo "lint slang $*: clean"
+	@mkdir -p $(BUILD)/lint
+	@$(TIMED) $(BUILD)/lint/slang_$*.time slang -Irtl/include -f $(RTL_F) --top $(TOP) $(PARAMS_$*) -Wextra -Werror -q && \
+	  echo "lint slang $*: clean in $(call cpu_seconds,$(BUILD)/lint/slang_$*.time)"
 
 # STRUCTURAL CHECK
 elab:
@@ -55,9 +59,10 @@ elab:
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
-	@$(call ELAB_CHECK,$(TOP),$(RTL_F)) $(PARAMS_$*) > $(BUILD)/elab/elab_$*.log 2>&1; \
+	@$(TIMED) $(BUILD)/elab/elab_$*.time $(call ELAB_CHECK,$(TOP),$(RTL_F)) $(PARAMS_$*) > $(BUILD)/elab/elab_$*.log 2>&1; \
 	  status=$$?; tail -n 20 $(BUILD)/elab/elab_$*.log; \
-	  if [ $$status -eq 0 ]; then echo "elab $*: no latch, loop, undriven or multiply driven net"; fi; \
+	  if [ $$status -eq 0 ]; then echo "elab $*: no latch, loop, undriven or multiply driven net" \
+	    "in $(call cpu_seconds,$(BUILD)/elab/elab_$*.time)"; fi; \
 	  exit $$status
 
 clean:
