@@ -681,7 +681,16 @@ retires the packets whose records were lost. After a reset of the
 post-processor alone, software first writes its configuration and enables
 it, so that the packets and records the decoder has begun can complete, and
 then drains from step 1. Records that reach the post-processor while it is
-disabled are retired at once (see Enable, idle and flow control).
+disabled are retired at once (see Enable, idle and flow control). While they
+are received and retired the block is not idle, so a configuration write or
+the enabling write can get SLVERR, and software repeats each refused write
+until it is answered OKAY.
+
+A packet or record is judged by the configuration committed when its first
+beat is taken, and its result has the correction beats of that
+configuration. Before the first commit after reset that configuration has
+no rows and no columns, so every packet and record is long and its result is
+the status beat alone.
 
 Post-processor budgets
 ~~~~~~~~~~~~~~~~~~~~~~
