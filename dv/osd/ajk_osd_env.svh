@@ -85,7 +85,7 @@ class ajk_osd_env;
     clk_if.rst_n = 0;
     sb.clear();
     flush_running = 0;
-    sb.active = null;
+    sb.set_active(null);
     enabled = 0;
     active = null;
     ajk_osd_dpi_reset(max_rows, max_cols, max_singles, max_lambda);
@@ -332,7 +332,7 @@ class ajk_osd_env;
     foreach (addr[n]) expect_write(addr[n], data[n], 0, "while idle and disabled");
     own = cfg.commit_error(max_rows, max_cols, max_singles, max_lambda);
     // packets offered while disabled may complete as soon as the commit ends
-    if (own == 0) sb.active = cfg;
+    if (own == 0) sb.set_active(cfg);
     write(AJK_OSD_REG_CTRL, 32'h1, resp);
     if (axil.last_write_cycles > AJK_OSD_TB_COMMIT_CYCLES)
       fail($sformatf("%s: commit took %0d cycles", cfg.name, axil.last_write_cycles));
@@ -358,7 +358,7 @@ class ajk_osd_env;
     enabled = (resp == 0);
     if (enabled) begin
       active = cfg;
-      sb.active = cfg;
+      if (sb.active != cfg) sb.set_active(cfg);
       check_model_h(cfg);
     end
   endtask

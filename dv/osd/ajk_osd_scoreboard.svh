@@ -7,6 +7,8 @@ class ajk_osd_scoreboard;
   virtual ajk_axis_if soft_if;
 
   ajk_osd_config active;  // last committed configuration
+  ajk_osd_config history[$];  // every configuration since reset, with the cycle it began
+  longint unsigned history_from[$];
   int max_rows;
   int max_cols;
 
@@ -76,6 +78,29 @@ class ajk_osd_scoreboard;
     if (errors <= max_reports) $error("scoreboard: %s", text);
   endfunction
 
+  // A packet or record is judged by the configuration committed when its first beat is taken.
+  // A commit is entered from the cycle its write is issued, because no packet can start between
+  // then and the commit's end, the block being disabled and idle.
+  function void set_active(ajk_osd_config cfg);
+    active = cfg;
+    history.push_back(cfg);
+    history_from.push_back(clk_if.cycle);
+  endfunction
+
+  function ajk_osd_config judged(ajk_osd_packet p);
+    ajk_osd_config cfg = null;
+    bit found = 0;
+    if (p == null || p.closed_short || p.first_beat_cycle == 0) return configured();
+    foreach (history[n]) begin
+      if (history_from[n] <= p.first_beat_cycle) begin
+        cfg = history[n];
+        found = 1;
+      end
+    end
+    if (!found) return configured();
+    return (cfg != null) ? cfg : no_configuration();
+  endfunction
+
   // Reset drops every packet, record and result in the block, and the counters.
   function void clear();
     fifo.delete();
@@ -99,6 +124,8 @@ class ajk_osd_scoreboard;
     flush_request = 0;
     watch_beats = 0;
     beat_cycles.delete();
+    history.delete();
+    history_from.delete();
   endfunction
 
   function bit drained();
@@ -229,9 +256,12 @@ class ajk_osd_scoreboard;
              packets, lone_records, closed);
   endfunction
 
-  // Built only when needed, because every new object draws from the random state of the test.
   function ajk_osd_config configured();
-    if (active != null) return active;
+    return (active != null) ? active : no_configuration();
+  endfunction
+
+  // Built only when needed, because every new object draws from the random state of the test.
+  function ajk_osd_config no_configuration();
     if (unconfigured == null) begin
       ajk_code none = new("no configuration");
       none.set_geometry(0, 0, 0, 0);
@@ -291,7 +321,7 @@ class ajk_osd_scoreboard;
 
   local function void add_error(bit [7:0] tag, int error, ajk_osd_packet synd,
                                 ajk_osd_packet record);
-    ajk_osd_expect e = new(configured(), tag, error);
+    ajk_osd_expect e = new(judged((synd != null) ? synd : record), tag, error);
     e.synd   = synd;
     e.record = record;
     e.beats.push_back(64'(tag) | (64'(error) << AJK_OSD_RES_ERR_LSB));
@@ -303,8 +333,8 @@ class ajk_osd_scoreboard;
   endfunction
 
   local function void add_job(ajk_osd_packet synd, ajk_osd_packet record);
-    int synd_error = synd.length_error(configured());
-    int soft_error = record.length_error(configured());
+    int synd_error = synd.length_error(judged(synd));
+    int soft_error = record.length_error(judged(record));
     ajk_osd_expect e;
     if (synd_error != AJK_OSD_PKT_OK) begin
       add_error(synd.tag,

@@ -351,7 +351,7 @@ class ajk_osd_test_output_backpressure extends ajk_osd_test;
       env.write(AJK_OSD_REG_CTRL, 32'h1, resp);
       if (resp != 0) fail("the commit with results held was refused");
       env.active = next_cfg;
-      env.sb.active = next_cfg;
+      env.sb.set_active(next_cfg);
     end
     env.wait_cycles(200);
     env.res_mon.hold = 0;

@@ -386,7 +386,7 @@ class ajk_osd_test_commit_rules extends ajk_osd_test;
       int committing = 0;
       cfg.reg_image(addr, data);
       foreach (addr[n]) env.expect_write(addr[n], data[n], 0, "before a commit");
-      env.sb.active = cfg;
+      env.sb.set_active(cfg);
       fork
         begin
           env.write(AJK_OSD_REG_CTRL, 32'h1, resp);
