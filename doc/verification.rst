@@ -603,7 +603,10 @@ closes a packet or record in progress as short with the tag of its first
 beat, pairs by the usual rules and retires what is left, packets first.
 While ``ENABLE`` is 0 it retires a complete record that meets an empty FIFO
 at once, unless a syndrome packet is partly received, and it does so from
-the cycle in which the write that clears ``ENABLE`` is issued. A beat taken
+the cycle in which the write that clears ``ENABLE`` is issued. It judges a
+packet or record, and sizes its error result, by the configuration
+committed when its first beat was taken, which before the first commit
+after reset has no columns (``flush_reset``, ``reset_mid_job``). A beat taken
 between the write's response and the last ``CTRL`` read that still saw
 ``FLUSH`` at 1 fails the test. Each flush test also checks the errors and
 tags of its results, in order, against a list written from the interface
@@ -726,7 +729,7 @@ Three more benches cover what the ports show least:
        budgets, the latency at 144 × 288
      - ``latency``, ``interval``, ``bypass_latency``, ``latency_max``
 
-The interface leaves four points open, and the tests take them as
+The interface leaves three points open, and the tests take them as
 follows:
 
 - A disabled block compares a complete record some cycles after its
@@ -742,8 +745,6 @@ follows:
   the next packet is accepted. With the core free the record is retired
   when ``ENABLE`` clears, as the section's text says, and
   ``enable_orphan_record`` follows the text.
-- A result retired before any commit is expected with no correction beats,
-  from the reset value of ``GEOMETRY`` (``flush_reset``, ``reset_mid_job``).
 - A flush closes a packet in progress as short even when it already has its
   full length (``flush_partial_packet`` in ``osd_small``, where the held
   syndrome packet is a long one of a one-beat geometry).
