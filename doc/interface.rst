@@ -623,9 +623,10 @@ whose record was lost is left in the FIFO, and only a flush retires it.
 
 The syndrome input takes the first beat of a packet only while the FIFO,
 counting a packet being received, holds fewer than four packets. The soft
-input takes the first beat of a record only while an order bank is free.
-A bank is free again once its job has entered the elimination chain, or has
-been retired or bypassed.
+input takes the first beat of a record only while an order bank is free
+and no ``CTRL`` write is being decided or commit runs, because a commit sets
+the length that the record is read with. A bank is free again once its job
+has entered the elimination chain, or has been retired or bypassed.
 
 Jobs run one at a time. A job enters the core once it is paired and the job
 before it has left the core. A job that needs elimination holds the core
