@@ -80,7 +80,7 @@ dv-test: dv-runs
 
 # Full-length soak runs, outside CI
 DV_SOAK_DIR  := $(BUILD)/soak
-DV_SOAK_RUNS := $(filter %/soak.% %/soak_reset.%,$(DV_RUNS))
+DV_SOAK_RUNS := $(foreach r,$(DV_RUNS),$(if $(filter soak soak_reset,$(call dv_test,$(r))),$(r)))
 soak:
 	@rm -rf $(DV_SOAK_DIR)
 	@mkdir -p $(DV_SOAK_DIR)
