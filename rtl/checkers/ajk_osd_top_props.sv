@@ -2,18 +2,23 @@
 
 module ajk_osd_top_props #(
     parameter integer MAX_ROWS = 144,
+    parameter integer MAX_COLS = 288,
     parameter integer FORMAL   = 0
 ) (
     input wire                clk,
     input wire                rst_n,
     input wire                s_axil_awvalid,
     input wire                s_axil_awready,
+    input wire [        11:0] s_axil_awaddr,
     input wire                s_axil_wvalid,
     input wire                s_axil_wready,
+    input wire [        31:0] s_axil_wdata,
+    input wire [         3:0] s_axil_wstrb,
     input wire                s_axil_bvalid,
     input wire                s_axil_bready,
     input wire                s_axil_arvalid,
     input wire                s_axil_arready,
+    input wire [        11:0] s_axil_araddr,
     input wire                s_axil_rvalid,
     input wire                s_axil_rready,
     input wire                s_axis_synd_tvalid,
@@ -31,6 +36,16 @@ module ajk_osd_top_props #(
     input wire [         2:0] host_fifo_count,
     input wire                seq_fifo_pop,
     input wire                host_flush,
+    input wire                colgen_hx_busy,
+    input wire                colgen_he_busy,
+    input wire                seq_chain_clear,
+    input wire                out_sweep_take,
+    input wire                seq_busy,
+    input wire                seq_job_held,
+    input wire                seq_out_valid,
+    input wire                out_cmd_ready,
+    input wire                out_res_valid,
+    input wire                host_res_ready,
     input wire                elim_out_valid,
     input wire                elim_out_synd,
     input wire [MAX_ROWS-1:0] elim_out_vec,
@@ -46,6 +61,7 @@ module ajk_osd_top_props #(
     localparam integer CHAIN_DEPTH = 4;  // chain passes whose result has not left
     localparam integer CHAIN_W = 2;
     localparam integer CHAIN_COUNT_W = 3;
+    localparam integer WAIT_W = 10;
 
     // RESET
     // The logic leaves reset on the second rising edge after rst_n rises.
@@ -290,12 +306,19 @@ module ajk_osd_top_props #(
                      !seq_fifo_pop || (host_fifo_count != 3'd0 && fifo_held_q != {COUNT_W{1'b0}}));
 
     // FLUSH
+    reg flush_last_q;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) flush_last_q <= 1'b0;
+        else flush_last_q <= host_flush;
+    end
+
     osd_top_flush_no_beat :
     assert property (@(posedge clk) disable iff (!live) !host_flush || !(synd_fire || soft_fire));
 
     osd_top_flush_ends_empty :
     assert property (@(posedge clk) disable iff (!live)
-                     !$fell(host_flush) || (fifo_held_q == {COUNT_W{1'b0}} && !synd_open_q && !soft_open_q));
+                     !(flush_last_q && !host_flush) || (fifo_held_q == {COUNT_W{1'b0}} && !synd_open_q && !soft_open_q));
 
     // CHAIN
     osd_top_chain_zero_exit :
@@ -305,21 +328,146 @@ module ajk_osd_top_props #(
     osd_top_chain_stages_in_order :
     assert property (@(posedge clk) disable iff (!live) elim_stage_valid == rank_mask);
 
+    // REQUESTS HELD UNTIL TAKEN
+    // The proof assumes these rules of the bus and streams.
+    reg        aw_wait_q;
+    reg        w_wait_q;
+    reg        ar_wait_q;
+    reg        synd_wait_q;
+    reg        soft_wait_q;
+    reg [11:0] awaddr_q;
+    reg [31:0] wdata_q;
+    reg [ 3:0] wstrb_q;
+    reg [11:0] araddr_q;
+    reg [ 8:0] synd_side_q;
+    reg [ 8:0] soft_side_q;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            aw_wait_q   <= 1'b0;
+            w_wait_q    <= 1'b0;
+            ar_wait_q   <= 1'b0;
+            synd_wait_q <= 1'b0;
+            soft_wait_q <= 1'b0;
+        end else begin
+            aw_wait_q   <= s_axil_awvalid && !s_axil_awready;
+            w_wait_q    <= s_axil_wvalid && !s_axil_wready;
+            ar_wait_q   <= s_axil_arvalid && !s_axil_arready;
+            synd_wait_q <= s_axis_synd_tvalid && !s_axis_synd_tready;
+            soft_wait_q <= s_axis_soft_tvalid && !s_axis_soft_tready;
+        end
+    end
+
+    always @(posedge clk) begin
+        awaddr_q    <= s_axil_awaddr;
+        wdata_q     <= s_axil_wdata;
+        wstrb_q     <= s_axil_wstrb;
+        araddr_q    <= s_axil_araddr;
+        synd_side_q <= {s_axis_synd_tlast, s_axis_synd_tuser};
+        soft_side_q <= {s_axis_soft_tlast, s_axis_soft_tuser};
+    end
+
+    osd_top_env_aw_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !aw_wait_q || (s_axil_awvalid && s_axil_awaddr == awaddr_q));
+
+    osd_top_env_w_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !w_wait_q || (s_axil_wvalid && s_axil_wdata == wdata_q && s_axil_wstrb == wstrb_q));
+
+    osd_top_env_ar_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !ar_wait_q || (s_axil_arvalid && s_axil_araddr == araddr_q));
+
+    osd_top_env_synd_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !synd_wait_q || (s_axis_synd_tvalid && {s_axis_synd_tlast, s_axis_synd_tuser} == synd_side_q));
+
+    osd_top_env_soft_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !soft_wait_q || (s_axis_soft_tvalid && {s_axis_soft_tlast, s_axis_soft_tuser} == soft_side_q));
+
+    // PROGRESS
+    // Cycles are counted only while the result stream is not stalled and the
+    // column generators, chain and sweep are not working, so each bound holds
+    // for the host, sequencer, order banks and output unit whatever the core
+    // takes. A job holds the core for the issue of its columns and the walk
+    // of its pivots, which sets its bound. A flush hands over a result, or
+    // ends, within the same bound.
+    localparam integer JOB_BOUND = MAX_ROWS + MAX_COLS + 48;
+    localparam integer STEP_BOUND = MAX_ROWS + 32;
+
+    reg               sweep_wait_q;  // from the chain's clear to the sweep's choice
+    reg  [WAIT_W-1:0] job_wait_q;
+    reg  [WAIT_W-1:0] cmd_wait_q;
+    reg  [WAIT_W-1:0] res_wait_q;
+    reg  [WAIT_W-1:0] flush_wait_q;  // since the flush began or its last result
+
+    wire counted = !(m_axis_res_tvalid && !m_axis_res_tready) && !colgen_hx_busy && !colgen_he_busy &&
+                   !sweep_wait_q;
+    wire job_held = seq_busy || seq_job_held;
+    wire cmd_held = seq_out_valid && !out_cmd_ready;
+    wire res_held = out_res_valid && !host_res_ready;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            sweep_wait_q <= 1'b0;
+            job_wait_q   <= {WAIT_W{1'b0}};
+            cmd_wait_q   <= {WAIT_W{1'b0}};
+            res_wait_q   <= {WAIT_W{1'b0}};
+            flush_wait_q <= {WAIT_W{1'b0}};
+        end else if (!live) begin
+            sweep_wait_q <= 1'b0;
+            job_wait_q   <= {WAIT_W{1'b0}};
+            cmd_wait_q   <= {WAIT_W{1'b0}};
+            res_wait_q   <= {WAIT_W{1'b0}};
+            flush_wait_q <= {WAIT_W{1'b0}};
+        end else begin
+            if (seq_chain_clear) sweep_wait_q <= 1'b1;
+            else if (out_sweep_take) sweep_wait_q <= 1'b0;
+            if (!job_held) job_wait_q <= {WAIT_W{1'b0}};
+            else if (counted && job_wait_q != {WAIT_W{1'b1}}) job_wait_q <= job_wait_q + 1'b1;
+            if (!cmd_held) cmd_wait_q <= {WAIT_W{1'b0}};
+            else if (counted && cmd_wait_q != {WAIT_W{1'b1}}) cmd_wait_q <= cmd_wait_q + 1'b1;
+            if (!res_held) res_wait_q <= {WAIT_W{1'b0}};
+            else if (counted && res_wait_q != {WAIT_W{1'b1}}) res_wait_q <= res_wait_q + 1'b1;
+            if (!host_flush || (out_res_valid && host_res_ready)) flush_wait_q <= {WAIT_W{1'b0}};
+            else if (counted && flush_wait_q != {WAIT_W{1'b1}}) flush_wait_q <= flush_wait_q + 1'b1;
+        end
+    end
+
+    osd_top_job_bound :
+    assert property (@(posedge clk) disable iff (!live) job_wait_q < JOB_BOUND);
+
+    osd_top_command_bound :
+    assert property (@(posedge clk) disable iff (!live) cmd_wait_q < STEP_BOUND);
+
+    osd_top_result_bound :
+    assert property (@(posedge clk) disable iff (!live) res_wait_q < STEP_BOUND);
+
+    osd_top_flush_bound :
+    assert property (@(posedge clk) disable iff (!live) flush_wait_q < JOB_BOUND);
+
 endmodule
 
 bind ajk_osd_top ajk_osd_top_props #(
-    .MAX_ROWS(MAX_ROWS)
+    .MAX_ROWS(MAX_ROWS),
+    .MAX_COLS(MAX_COLS)
 ) u_ajk_osd_top_props (
     .clk               (clk),
     .rst_n             (rst_n),
     .s_axil_awvalid    (s_axil_awvalid),
     .s_axil_awready    (s_axil_awready),
+    .s_axil_awaddr     (s_axil_awaddr),
     .s_axil_wvalid     (s_axil_wvalid),
     .s_axil_wready     (s_axil_wready),
+    .s_axil_wdata      (s_axil_wdata),
+    .s_axil_wstrb      (s_axil_wstrb),
     .s_axil_bvalid     (s_axil_bvalid),
     .s_axil_bready     (s_axil_bready),
     .s_axil_arvalid    (s_axil_arvalid),
     .s_axil_arready    (s_axil_arready),
+    .s_axil_araddr     (s_axil_araddr),
     .s_axil_rvalid     (s_axil_rvalid),
     .s_axil_rready     (s_axil_rready),
     .s_axis_synd_tvalid(s_axis_synd_tvalid),
@@ -337,6 +485,16 @@ bind ajk_osd_top ajk_osd_top_props #(
     .host_fifo_count   (host_fifo_count),
     .seq_fifo_pop      (seq_fifo_pop),
     .host_flush        (host_flush),
+    .colgen_hx_busy    (colgen_hx_busy),
+    .colgen_he_busy    (colgen_he_busy),
+    .seq_chain_clear   (seq_chain_clear),
+    .out_sweep_take    (out_sweep_take),
+    .seq_busy          (seq_busy),
+    .seq_job_held      (seq_job_held),
+    .seq_out_valid     (seq_out_valid),
+    .out_cmd_ready     (out_cmd_ready),
+    .out_res_valid     (out_res_valid),
+    .host_res_ready    (host_res_ready),
     .elim_out_valid    (elim_out_valid),
     .elim_out_synd     (elim_out_synd),
     .elim_out_vec      (elim_out_vec),
