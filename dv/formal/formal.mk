@@ -15,7 +15,9 @@ FORMAL_TASKS   := host_input/prove host_input/cover \
                   seq/progress_plain seq/progress_cluster seq/progress_fold2 \
                   seq/beats_plain seq/beats_cluster seq/beats_fold2 \
                   seq/cover_plain seq/cover_cluster seq/cover_fold2 \
-                  vnu/own vnu/values vnu/cover
+                  vnu/own vnu/values vnu/cover \
+                  osd_elim/prove osd_elim/cover \
+                  osd_pair/order osd_pair/order_bmc osd_pair/progress osd_pair/cover
 FORMAL_TIMEOUT ?= 600
 
 .PHONY: formal formal-run
