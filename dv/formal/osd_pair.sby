@@ -25,7 +25,7 @@ progress: read_slang -I. ajk_reset_sync.v ajk_ram_sp.v ajk_osd_host_regs.v ajk_o
 cover: read_slang -I. ajk_reset_sync.v ajk_ram_sp.v ajk_osd_host_regs.v ajk_osd_host_synd.v ajk_osd_host_soft.v ajk_osd_host_result.v ajk_osd_host.v ajk_osd_seq.v ajk_osd_order.v ajk_osd_out.v ajk_osd_top.v ajk_osd_top_props.sv ajk_osd_pair_props.sv ajk_osd_pair_formal.sv --top ajk_osd_pair_formal
 prep -top ajk_osd_pair_formal
 flatten
-# The core is cut here. The chain's data properties are proved on the chain alone.
+# The core is cut here, so the chain's data and SOLVED are left to the chain's proof and to simulation.
 chformal -remove c:*.osd_top_chain_* c:*.osd_top_solved_*
 order: chformal -remove c:*.osd_top_*_bound c:*.osd_top_result_has_* c:*.osd_top_*_in_order c:*.osd_top_queues_bounded
 order_bmc: chformal -remove c:*.osd_top_* c:*.osd_top_result_has_* c:*.osd_top_*_in_order c:*.osd_top_queues_bounded %u %u %d
