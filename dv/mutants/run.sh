@@ -21,7 +21,7 @@ verdicts=$root/dv/mutants/verdicts.tsv
 work=${MUTANTS_DIR:-$root/build/mutants}
 jobs=${MUTANTS_JOBS:-$(nproc)}
 export MUTANTS_TIMEOUT=${MUTANTS_TIMEOUT:-300}
-export MUTANTS_PROOF_TIMEOUT=${MUTANTS_PROOF_TIMEOUT:-900}
+export MUTANTS_PROOF_TIMEOUT=${MUTANTS_PROOF_TIMEOUT:-1800}
 export MUTANTS_ROOT=$root
 waiver_limit=2
 

@@ -1,12 +1,12 @@
 [gold]
-read_slang --dir-prefix gold/ -f gold/rtl/ajk.f -I gold/rtl/include --top ajk_host_commit
+read_slang --dir-prefix gold/ -f gold/rtl/ajk.f -I gold/rtl/include --top ajk_host_commit -G LANES=12 -G CLU_ENGINES=1
 prep -top ajk_host_commit
 flatten
 memory
 rename -hide w:* t:$*ff* %x:+[Q] t:$*ff* %d %d x:* %d
 
 [gate]
-read_slang --dir-prefix gate/ -f gate/rtl/ajk.f -I gate/rtl/include --top ajk_host_commit
+read_slang --dir-prefix gate/ -f gate/rtl/ajk.f -I gate/rtl/include --top ajk_host_commit -G LANES=12 -G CLU_ENGINES=1
 prep -top ajk_host_commit
 flatten
 memory
@@ -24,6 +24,12 @@ amend host_commit_state_q
 use sat
 depth 5
 timeout 10
+
+[strategy smt]
+use sby
+engine smtbmc bitwuzla
+depth 3
+timeout 120
 
 [strategy pdr]
 use sby

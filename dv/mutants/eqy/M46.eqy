@@ -17,6 +17,12 @@ use sat
 depth 2
 timeout 10
 
+[strategy smt]
+use sby
+engine smtbmc bitwuzla
+depth 3
+timeout 120
+
 [strategy pdr]
 use sby
 engine abc pdr

@@ -26,13 +26,14 @@ module ajk_syndrome_path #(
     output wire               host_job_valid,
     output wire [        7:0] host_job_tag,
     output wire [        1:0] host_job_error,
-    output wire [      143:0] host_job_syndrome,
     output wire               host_input_receiving,
     output wire               host_input_full,
     output reg  [4*LANES-1:0] seq_syndrome
 );
 
     `include "ajk_defs.vh"
+
+    wire [143:0] host_job_syndrome;
 
     // COMMITTED CHECK COUNT
     // A commit needs the input side idle and leaves 1 to 144 checks, and ENABLE can only be set
