@@ -750,6 +750,20 @@ follows:
   syndrome packet is a long one of a one-beat geometry).
 
 The post-processor's 30 mutant rows (M49 to M78) run in ``make mutants``
-against the tests their rows name, in the ``osd_small`` build. Five survive
-and are open (their reasons are in ``dv/mutants/verdicts.tsv``). Its line and
-branch coverage, covergroups and formal proofs are not measured yet.
+against the tests their rows name, in the ``osd_small`` build, except M50.
+That row writes the derived sizes in every step of the commit's second walk
+but the size step, which leaves the bases of unused block columns at their
+multiples of the lift area, and at the 12 × 12 lift those pass 511 and wrap
+below the used columns. Only ``decode_max`` and ``latency_max`` in the
+``osd`` build run such a code, and the row names ``decode_max``, where the
+column generator's checker stops it. Three survivors
+(M54, M63, M71) are proved equivalent with eqy, and M55 is open with its
+reason in ``dv/mutants/verdicts.tsv``. Its line and branch coverage,
+covergroups and formal proofs are not measured yet.
+
+A survivor is proved equivalent with eqy from the configuration that its
+verdict names in ``dv/mutants/eqy/``, run by ``make mutants`` on the original
+RTL and the row's copy. eqy compares the copies wherever the original's value
+is known, from an unknown start, so a value that only reset sets is compared
+after reset. The mutated register is left unmatched, and the logic of the
+flags that guard its readers is added to their partitions.
