@@ -645,8 +645,8 @@ Three more benches cover what the ports show least:
   FIFO, the order banks' issue, the chain's echelon invariant and zero exit
   (the syndrome excluded), one result per syndrome packet in order, and
   ``SOLVED`` against the chain's residual, in every simulation.
-  ``ajk_osd_top_props.sv`` repeats the properties that a proof will need in
-  the form of one clocked expression each. No proof has been run on them yet.
+  ``ajk_osd_top_props.sv`` holds the top-level properties as one clocked
+  expression each, so that the proofs below check the same text.
 
 .. list-table::
    :header-rows: 1
@@ -748,6 +748,79 @@ follows:
 - A flush closes a packet in progress as short even when it already has its
   full length (``flush_partial_packet`` in ``osd_small``, where the held
   syndrome packet is a long one of a one-beat geometry).
+
+The post-processor's proofs are tasks of ``make formal``, and each runs alone
+with ``make formal-run FORMAL_TASK=NAME``. They take two harnesses in
+``dv/formal``.
+
+The chain harness holds ``ajk_osd_elim`` alone at 6 rows. Its proof assumes
+four rules of the column stream, and the chain checker asserts the same rules
+in every simulation:
+
+- the row count is 1 to ``MAX_ROWS`` while columns come in,
+- it changes only when no column has entered for ``MAX_ROWS`` + 3 cycles,
+- the chain is cleared after a change before the next column enters,
+- no column other than the syndrome has a bit past the last row.
+
+The top harness holds ``ajk_osd_top`` at 65 rows and 5 columns, so that
+packets and records have two beats and a flush can close either. The commit
+is replaced by one that loads exactly this configuration one cycle after it
+starts, and the column generators, chain and sweep by free outputs. The
+proof assumes that the bus and both inputs keep a request, its address, data,
+tag and ``tlast`` until it is taken, and ``ajk_osd_top_props.sv`` asserts
+these rules in simulation. Stream data may change while a beat waits, which
+only widens the environment.
+
+The progress bounds count only cycles in which the result stream is not
+stalled, the column generators are not busy and no job waits for the sweep's
+choice, so they hold whatever the core takes. A job holds the core for at
+most ``MAX_ROWS`` + ``MAX_COLS`` + 48 such cycles, a command of the
+sequencer and a result of the output unit wait at most ``MAX_ROWS`` + 32, and
+a flush hands over a result, or ends, within ``MAX_ROWS`` + ``MAX_COLS`` + 48
+after it starts or after its previous result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - task
+     - properties
+     - strength
+   * - ``osd_elim/prove``
+     - every held pivot is 1 at its own check and 0 at the check of every
+       earlier pivot, and every column other than the syndrome leaves as 0
+     - full proof (PDR)
+   * - ``osd_pair/order``
+     - FIFO count and held packets at most four, no first beat into a full
+       FIFO, a pop only of a held packet, no beat taken in a flush, no
+       packet or record held when a flush ends, one response per register
+       access, no ready or valid in reset
+     - full proof (PDR)
+   * - ``osd_pair/order_bmc``
+     - a result of a packet has one and takes the tag of the oldest packet
+       still without a result, the same for records, and at most seven of
+       each without a result
+     - bounded to depth 20
+   * - ``osd_pair/progress``
+     - the four progress bounds, at 4 rows and 5 columns
+     - full proof (PDR)
+   * - ``osd_elim/cover``, ``osd_pair/cover``
+     - a full chain, a leaving column, a nonzero residual, a reduced pivot,
+       decoded, retired and disabled-record results, a flush that closes a
+       packet or a record, retires a packet and ends
+     - cover to depth 16 and 30
+
+We exclude the syndrome from the zero exit, because its residual is nonzero
+whenever it lies outside the image of H. The chain's data properties of
+``ajk_osd_top_props.sv`` (zero exit, stage order, ``SOLVED`` against the
+residual) are left out of the top harness, where the chain is cut.
+
+The result order is only bounded. PDR did not decide it in six minutes at
+65 rows and 8 columns, nor in three at 4 rows and 5 columns, and each step of
+the bounded check past step 20 takes over 40 seconds. The first retired result
+reaches the port at step 15 and the first decoded one at step 24 of the
+cover run, so depth 20 covers the first retirements and no decoded job.
+Simulation asserts the same properties in every post-processor test.
 
 The post-processor's 30 mutant rows (M49 to M78) run in ``make mutants``
 against the tests their rows name, in the ``osd_small`` build, except M50.
