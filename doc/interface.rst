@@ -620,6 +620,11 @@ at once with an ``UNPAIRED_SOFT`` result. So a disabled post-processor, for
 example after a reset of its own, never holds up the decoder's soft stream
 and never keeps a record for a later job of the same tag. A syndrome packet
 whose record was lost is left in the FIFO, and only a flush retires it.
+A lone record counts as waiting from its last beat until it is compared, a
+few cycles later with the core free, so a syndrome packet whose first beat is
+offered in those cycles may be taken and then pairs with the record when the
+tags match. Whether it is taken is free. Behind a decoder this does not
+arise, because a packet always ends before its record starts.
 
 The syndrome input takes the first beat of a packet only while the FIFO,
 counting a packet being received, holds fewer than four packets. The soft
@@ -647,8 +652,9 @@ started by a ``CTRL`` write with ``FLUSH`` = 1 and ``ENABLE`` = 0 while
 ``ENABLE`` is 0, answered OKAY at once. A write with ``FLUSH`` = 1 while
 ``ENABLE`` is 1, or with both bits set, gets SLVERR and changes nothing.
 
-While the flush runs neither input accepts a beat. A packet or record partly
-received when the flush starts is closed at once as short: it takes the
+While the flush runs neither input accepts a beat. A packet or record whose
+``tlast`` has not been taken when the flush starts is closed at once as
+short, however many beats it has: it takes the
 place of a complete one with a length error, and its tag is that of its first
 beat. Pairing then runs by its usual rules (see Pairing) on what the block
 holds. What is left without a partner is then retired, every syndrome packet
@@ -726,7 +732,8 @@ CFG write (``MODE`` included) while enabled or busy    SLVERR, no change
 ``ENABLE`` 0 to 1 while not idle                       SLVERR, no change
 ``ENABLE`` cleared in the middle of a packet           the packet is accepted through ``tlast``
 ``ENABLE`` cleared with a syndrome packet held         its soft record is accepted, the job runs
-``ENABLE`` cleared with a lone soft record held        the next syndrome packet is accepted
+``ENABLE`` cleared with a lone soft record held        the record is retired once compared (see
+                                                       Enable, idle and flow control)
 record complete while disabled, FIFO empty             ``UNPAIRED_SOFT`` result at once, unless a
                                                        syndrome packet is partly received
 ``FLUSH`` while ``ENABLE`` is 1                        SLVERR, no change
