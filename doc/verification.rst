@@ -729,25 +729,20 @@ Three more benches cover what the ports show least:
        budgets, the latency at 144 × 288
      - ``latency``, ``interval``, ``bypass_latency``, ``latency_max``
 
-The interface leaves three points open, and the tests take them as
-follows:
+Three points of the interface shape how the tests drive the block:
 
-- A disabled block compares a complete record some cycles after its
-  ``tlast``, and the interface gives no bound. Until then the record counts
-  as waiting, so the rule of Enable, idle and flow control lets a syndrome
-  packet offered in that window in, and the record then waits for it. This
-  case is not tested. A flush round offers either a packet or a record,
-  never both, a record offered in the first cycle after reset is held
-  after its first beat, and the random drains stop the syndrome source. A
-  random drain that did not stop it showed the case: a record that arrived
-  after a flush paired with a duplicate packet let in this way.
-- The conflict row for ``ENABLE`` cleared with a lone record held says that
-  the next packet is accepted. With the core free the record is retired
-  when ``ENABLE`` clears, as the section's text says, and
-  ``enable_orphan_record`` follows the text.
-- A flush closes a packet in progress as short even when it already has its
-  full length (``flush_partial_packet`` in ``osd_small``, where the held
-  syndrome packet is a long one of a one-beat geometry).
+- A disabled block compares a lone record a few cycles after its ``tlast``,
+  and whether a syndrome packet offered in those cycles is taken is free.
+  The tests do not offer one there. A flush round offers either a packet or
+  a record, never both, a record offered in the first cycle after reset is
+  held after its first beat, and the random drains stop the syndrome source
+  first. A random drain that did not stop it reached the case: a record that
+  arrived after a flush paired with a duplicate packet let in this way.
+- With ``ENABLE`` cleared and the core free, a lone record is retired once
+  it is compared, and ``enable_orphan_record`` checks that.
+- A flush closes a packet whose ``tlast`` has not come as short even when it
+  already has its full length (``flush_partial_packet`` in ``osd_small``,
+  where the held syndrome packet is a long one of a one-beat geometry).
 
 The post-processor's proofs are tasks of ``make formal``, and each runs alone
 with ``make formal-run FORMAL_TASK=NAME``. They take two harnesses in
