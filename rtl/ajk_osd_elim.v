@@ -69,7 +69,7 @@ module ajk_osd_elim #(
     wire    [ROWS*COLS_W-1:0] elim_chain_index;
     wire    [ROWS*COST_W-1:0] elim_chain_cost;
     wire    [  ROWS*ROWS-1:0] elim_pivot_vec;
-    wire    [ROWS*AJK_OSD_ROWS_W-1:0] elim_pivot_check;
+    wire    [     ROWS*8-1:0] elim_pivot_check;
     wire    [     TAGS_W-1:0] elim_pivot_tag;
 
     // STAGES INSIDE THE CODE
@@ -142,7 +142,7 @@ module ajk_osd_elim #(
                 .stage_capture    (elim_capture[stage]),
                 .stage_pivot_valid(elim_stage_valid[stage]),
                 .stage_pivot_vec  (elim_pivot_vec[ROWS*stage+:ROWS]),
-                .stage_pivot_check(elim_pivot_check[AJK_OSD_ROWS_W*stage+:AJK_OSD_ROWS_W]),
+                .stage_pivot_check(elim_pivot_check[8*stage+:8]),
                 .stage_pivot_tag  (elim_pivot_tag[tag_base(stage)+:stage+1]),
                 .stage_pivot_col  (elim_stage_col[COLS_W*stage+:COLS_W]),
                 .stage_pivot_cost (elim_stage_cost[COST_W*stage+:COST_W])

@@ -67,14 +67,16 @@ module ajk_osd_elim_stage #(
 
     // REDUCTION AND CAPTURE
     // The vector is padded to the index range, so that every index selects a bit.
-    wire [(1 << CHECK_W)-1:0] elim_stage_in_span = {{((1 << CHECK_W) - MAX_ROWS) {1'b0}}, stage_in_vec};
+    wire [(1 << CHECK_W)-1:0] elim_stage_in_span = {
+        {((1 << CHECK_W) - MAX_ROWS) {1'b0}}, stage_in_vec
+    };
     wire elim_stage_hit = elim_pivot_valid_q && elim_stage_in_span[elim_pivot_check_q];
     wire elim_stage_take = stage_in_valid && !stage_in_synd && !elim_pivot_valid_q && (|stage_in_vec);
     wire [MAX_ROWS-1:0] elim_stage_lowest = stage_in_vec & ((~stage_in_vec) + {{(MAX_ROWS - 1) {1'b0}}, 1'b1});
 
     // LOWEST SET BIT INDEX
-    reg     [CHECK_W-1:0] elim_stage_lowest_index;
-    integer               lowest_bit;
+    reg [CHECK_W-1:0] elim_stage_lowest_index;
+    integer lowest_bit;
 
     always @(*) begin
         elim_stage_lowest_index = {CHECK_W{1'b0}};
