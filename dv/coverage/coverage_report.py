@@ -12,32 +12,47 @@ parser.add_argument("--tests", type=Path, required=True)
 parser.add_argument("--exclude", type=Path, required=True)
 parser.add_argument("--target", type=float, required=True)
 parser.add_argument("--out", type=Path, required=True)
+parser.add_argument("--osd-runs", type=Path)
+parser.add_argument("--osd-tests", type=Path)
+parser.add_argument("--osd-target", type=float)
+parser.add_argument("--osd", nargs="*", default=[], help="post-processor runs as BUILD/TEST.SEEDNAME")
 parser.add_argument("names", nargs="+", help="runs as BUILD/TEST.SEEDNAME")
 args = parser.parse_args()
+if args.osd and (args.osd_runs is None or args.osd_tests is None or args.osd_target is None):
+    parser.error("--osd needs --osd-runs, --osd-tests and --osd-target")
 
 problems = []
 
 # RUNS
-known = {}
-for line in args.tests.read_text().splitlines():
-    fields = line.split()
-    if len(fields) >= 5 and re.match(r"[a-z]", fields[0]):
-        known["%s.%s" % (fields[0], fields[1])] = fields[4] == "known"
+# The decoder's runs and the post-processor's come from two test lists and folders.
+def known_issues(test_list):
+    known = {}
+    for line in test_list.read_text().splitlines():
+        fields = line.split()
+        if len(fields) >= 5 and re.match(r"[a-z]", fields[0]):
+            known["%s.%s" % (fields[0], fields[1])] = fields[4] == "known"
+    return known
+
 
 data_files = []
-for name in args.names:
-    status_file = args.runs / (name + ".status")
-    status = status_file.read_text().strip() if status_file.exists() else "missing"
-    data = args.runs / (name + ".dat")
-    if data.exists():
-        data_files.append(data)
-    else:
-        problems.append("run %s left no coverage data (%s)" % (name, args.runs / (name + ".log")))
-    if status != "pass":
-        if known.get(name.split("/")[-1]):
-            print("known issue fails: %s" % name)
+run_sets = [(args.runs, args.tests, args.names)]
+if args.osd:
+    run_sets.append((args.osd_runs, args.osd_tests, args.osd))
+for runs, tests, names in run_sets:
+    known = known_issues(tests)
+    for name in names:
+        status_file = runs / (name + ".status")
+        status = status_file.read_text().strip() if status_file.exists() else "missing"
+        data = runs / (name + ".dat")
+        if data.exists():
+            data_files.append(data)
         else:
-            problems.append("run %s: %s (%s)" % (name, status, args.runs / (name + ".log")))
+            problems.append("run %s left no coverage data (%s)" % (name, runs / (name + ".log")))
+        if status != "pass":
+            if known.get(name.split("/")[-1]):
+                print("known issue fails: %s" % name)
+            else:
+                problems.append("run %s: %s (%s)" % (name, status, runs / (name + ".log")))
 
 if not data_files:
     print("coverage: no coverage data")
@@ -65,8 +80,11 @@ for command in (["verilator_coverage", "--write", str(merged)] + [str(d) for d i
 
 # EXCLUSIONS
 # An RTL line: file | text of exactly one source line | reason. A line that opens a function or
-# a "default: begin" block excludes the whole block. A covergroup bin: bin | group.point.bin |
-# reason. Lines starting with # are comments.
+# a "default: begin" block excludes the whole block. Text that recurs in a file is written
+# "ANCHOR >> TEXT": the first line holding TEXT after the one line that holds ANCHOR. Text
+# written "else of TEXT" excludes only the else arms of the branches on that line, and leaves
+# the line and its other arms counted. A covergroup bin: bin | group.point.bin | reason. Lines
+# starting with # are comments.
 def block_end(code, start):
     opener = code[start - 1]
     if re.match(r"\s*function\b", opener):
@@ -84,6 +102,7 @@ def block_end(code, start):
 
 
 excluded = defaultdict(set)
+excluded_arms = defaultdict(set)
 excluded_bins = {}
 for number, line in enumerate(args.exclude.read_text().splitlines(), 1):
     if not line.strip() or line.lstrip().startswith("#"):
@@ -101,11 +120,23 @@ for number, line in enumerate(args.exclude.read_text().splitlines(), 1):
         problems.append("exclusion line %d names a missing file %s" % (number, path))
         continue
     code = source.read_text().splitlines()
-    hits = [index for index, content in enumerate(code, 1) if text in content]
+    else_only = text.startswith("else of ")
+    if else_only:
+        text = text[len("else of "):]
+    anchor, _, target = text.rpartition(" >> ")
+    hits = [index for index, content in enumerate(code, 1) if (anchor or target) in content]
     if len(hits) != 1:
         problems.append("exclusion line %d matches %d lines of %s" % (number, len(hits), path))
         continue
-    excluded[path].update(range(hits[0], block_end(code, hits[0]) + 1))
+    if anchor:
+        hits = [index for index in range(hits[0] + 1, len(code) + 1) if target in code[index - 1]][:1]
+        if not hits:
+            problems.append("exclusion line %d: no %s after its anchor in %s" % (number, target, path))
+            continue
+    if else_only:
+        excluded_arms[path].add(hits[0])
+    else:
+        excluded[path].update(range(hits[0], block_end(code, hits[0]) + 1))
 
 # LINES
 # The builds and instances of a module share its source lines, so a line counts as hit when any
@@ -162,11 +193,22 @@ for record in merged.read_text(errors="replace").splitlines():
     path, source_line = match.group(1), int(keys["l"])
     if source_line in excluded[path]:
         continue
+    if source_line in excluded_arms[path] and keys.get("o") == "cond_else":
+        if count > 0:
+            problems.append("excluded else arm %s:%d was reached" % (path, source_line))
+        continue
     key = (source_line, keys.get("n", ""), keys.get("t", ""), keys.get("o", ""))
     branches[path][key] = max(branches[path].get(key, 0), count)
 
+# The post-processor's files are judged apart, against their own target. Modules that both
+# blocks instantiate stay with the decoder's files and count the runs of both.
 rtl_files = sorted(str(path) for path in Path("rtl").glob("*.v"))
-notes = ["%s holds no coverage points" % path for path in rtl_files
+osd_files = [path for path in rtl_files if Path(path).name.startswith("ajk_osd_")]
+decoder_files = [path for path in rtl_files if path not in osd_files]
+groups = [("decoder", decoder_files, args.target)]
+if args.osd:
+    groups.append(("post-processor", osd_files, args.osd_target))
+notes = ["%s holds no coverage points" % path for _, files, _ in groups for path in files
          if path not in lines and path not in excluded]
 
 
@@ -176,21 +218,25 @@ def ratio(table):
     return hit, total, (100.0 * hit / total if total else 100.0)
 
 
-print("RTL lines and branches, merged over %d runs" % len(data_files))
-print("%-28s %18s %18s" % ("file", "lines", "branches"))
-sums = [0, 0, 0, 0]
-for path in rtl_files:
-    line_hit, line_total, line_pct = ratio(lines[path])
-    branch_hit, branch_total, branch_pct = ratio(branches[path])
-    sums = [sums[0] + line_hit, sums[1] + line_total, sums[2] + branch_hit, sums[3] + branch_total]
-    flag = "" if min(line_pct, branch_pct) >= args.target else "  below %g%%" % args.target
-    print("%-28s %5d/%-5d %5.1f%% %5d/%-5d %5.1f%%%s" % (
-        path, line_hit, line_total, line_pct, branch_hit, branch_total, branch_pct, flag))
+def table(title, files, target):
+    print("\n%s RTL lines and branches, merged over %d runs" % (title, len(data_files)))
+    print("%-28s %18s %18s" % ("file", "lines", "branches"))
+    sums = [0, 0, 0, 0]
+    for path in files:
+        line_hit, line_total, line_pct = ratio(lines[path])
+        branch_hit, branch_total, branch_pct = ratio(branches[path])
+        sums = [sums[0] + line_hit, sums[1] + line_total, sums[2] + branch_hit, sums[3] + branch_total]
+        flag = "" if min(line_pct, branch_pct) >= target else "  below %g%%" % target
+        print("%-28s %5d/%-5d %5.1f%% %5d/%-5d %5.1f%%%s" % (
+            path, line_hit, line_total, line_pct, branch_hit, branch_total, branch_pct, flag))
+    line_pct = 100.0 * sums[0] / sums[1] if sums[1] else 0.0
+    branch_pct = 100.0 * sums[2] / sums[3] if sums[3] else 0.0
+    print("%-28s %5d/%-5d %5.1f%% %5d/%-5d %5.1f%%" % (
+        "total", sums[0], sums[1], line_pct, sums[2], sums[3], branch_pct))
+    return line_pct, branch_pct
 
-line_pct = 100.0 * sums[0] / sums[1] if sums[1] else 0.0
-branch_pct = 100.0 * sums[2] / sums[3] if sums[3] else 0.0
-print("%-28s %5d/%-5d %5.1f%% %5d/%-5d %5.1f%%" % (
-    "total", sums[0], sums[1], line_pct, sums[2], sums[3], branch_pct))
+
+totals = [(title, target) + table(title, files, target) for title, files, target in groups]
 
 print("\nuncovered lines (first 12 a file):")
 for path in rtl_files:
@@ -249,11 +295,14 @@ print("covergroup bins: %d of %d hit, %d excluded" % (
 
 for problem in problems:
     print("coverage: " + problem)
-if line_pct < args.target or branch_pct < args.target:
-    print("coverage: below the %g%% target (lines %.1f%%, branches %.1f%%)" % (
-        args.target, line_pct, branch_pct))
+below = ["%s lines %.1f%%, branches %.1f%% (target %g%%)" % (title, line_pct, branch_pct, target)
+         for title, target, line_pct, branch_pct in totals
+         if line_pct < target or branch_pct < target]
+if below:
+    print("coverage: below target: " + "; ".join(below))
     sys.exit(1)
 if problems:
     sys.exit(1)
-print("coverage: lines %.1f%% and branches %.1f%% meet the %g%% target, every bin hit or excluded" % (
-    line_pct, branch_pct, args.target))
+print("coverage: " + "; ".join(
+    "%s lines %.1f%% and branches %.1f%% meet the %g%% target" % (title, line_pct, branch_pct, target)
+    for title, target, line_pct, branch_pct in totals) + ", every bin hit or excluded")
