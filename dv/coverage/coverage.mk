@@ -97,17 +97,21 @@ coverage: coverage-build
 	  if [ -z "$$(awk -v key=$${run#*/} '$$1 "." $$2 == key' $(COV_TEST_LIST))" ]; then \
 	    missing="$$missing $$run"; fi; done; \
 	if [ -n "$$missing" ]; then echo "coverage: not in $(COV_TEST_LIST):$$missing"; exit 1; fi
-	@rm -rf $(COV_RUN_DIR)
+	@rm -rf $(COV_RUN_DIR) $(OSD_COV_RUN_DIR)
 	@$(MAKE) --no-print-directory -f Makefile BUILD=$(BUILD) -k $(SUB_JOBS) \
-	  $(addprefix $(COV_RUN_DIR)/,$(addsuffix .status,$(COV_RUNS))) || true
+	  $(addprefix $(COV_RUN_DIR)/,$(addsuffix .status,$(COV_RUNS))) $(OSD_COV_STATUS) || true
 	@echo "coverage: runs took $(call cpu_total,$(COV_RUN_DIR))"
+	@echo "coverage: post-processor runs took $(call cpu_total,$(OSD_COV_RUN_DIR))"
 	@python3 dv/coverage/coverage_report.py --runs $(COV_RUN_DIR) --tests $(COV_TEST_LIST) \
-	  --exclude $(COV_EXCLUDE) --target $(COV_TARGET) --out $(COV_BUILD) $(COV_RUNS)
+	  --exclude $(COV_EXCLUDE) --target $(COV_TARGET) --out $(COV_BUILD) \
+	  --osd-runs $(OSD_COV_RUN_DIR) --osd-tests $(OSD_COV_TEST_LIST) --osd-target $(OSD_COV_TARGET) \
+	  --osd $(OSD_COV_RUNS) -- $(COV_RUNS)
 
 coverage-build:
 	@for build in $(COV_BUILDS); do \
 	  $(MAKE) --no-print-directory -f Makefile BUILD=$(BUILD) $(SUB_JOBS) $(COV_BUILD)/obj_$$build/Vtb || exit 1; \
 	done
+	@$(MAKE) --no-print-directory -f Makefile BUILD=$(BUILD) $(SUB_JOBS) $(OSD_COV_OBJ)/Vtb_osd
 
 # The Verilator step and the compile are timed apart.
 $(COV_BUILD)/obj_%/Vtb: $(COV_SOURCES)
@@ -140,3 +144,54 @@ $(COV_RUN_DIR)/%.status: $$(COV_BUILD)/obj_$$(call cov_build,$$*)/Vtb
 	  grep -q "^TEST PASSED $(call cov_test,$*)$$" $(COV_RUN_DIR)/$*.log; \
 	then echo pass > $@; else echo fail > $@; fi; \
 	echo "coverage run $* $$(cat $@) in $(call cpu_seconds,$(COV_RUN_DIR)/$*.time)"
+
+# POST-PROCESSOR
+# The post-processor's testbench is compiled once, at the osd_small sizes, and runs every row of
+# its test list whose builds column names osd_small (or all). Each of those runs takes under a
+# CPU second, so the compile is most of the cost. Left out are the rows of the full build
+# alone: the acceptance codes and the latency, interval and bypass timing rows.
+# osd.mk is read after this file, so its names are used in recipes only.
+OSD_COV_OBJ       := $(COV_BUILD)/osd_obj
+OSD_COV_RUN_DIR   := $(COV_BUILD)/osd_run
+OSD_COV_TARGET    ?= 90
+OSD_COV_TEST_LIST := dv/osd/tests.list
+OSD_COV_SOURCES   := $(shell cat rtl/ajk_osd.f rtl/ajk_osd_checkers.f dv/osd/ajk_osd_tb.f | grep -v '^+') \
+                     $(wildcard dv/osd/*.svh dv/tb/*.svh rtl/include/*.vh dv/model/ajk_osd_*) \
+                     rtl/ajk_osd.f rtl/ajk_osd_checkers.f dv/osd/ajk_osd_tb.f
+
+OSD_COV_ROWS   := $(shell awk 'NF >= 5 && $$1 ~ /^[a-z]/ && ($$4 == "all" || $$4 ~ /(^|,)osd_small(,|$$)/) \
+                    { print $$1 "." $$2 ":" $$3 }' $(OSD_COV_TEST_LIST))
+OSD_COV_RUNS   := $(foreach r,$(OSD_COV_ROWS),osd_small/$(firstword $(subst :, ,$(r))))
+OSD_COV_STATUS := $(addprefix $(OSD_COV_RUN_DIR)/,$(addsuffix .status,$(OSD_COV_RUNS)))
+$(foreach r,$(OSD_COV_ROWS),$(eval OSD_COV_SEED_$(firstword $(subst :, ,$(r))) := $(lastword $(subst :, ,$(r)))))
+
+OSD_COV_VERILATOR = verilator --main --exe --timing --assert --coverage-line --coverage-user \
+  -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/model --top-module tb_osd --prefix Vtb_osd \
+  --output-split 30000 --verilate-jobs 1 -CFLAGS -I$(abspath dv/model)
+
+$(OSD_COV_OBJ)/Vtb_osd: $(OSD_COV_SOURCES)
+	@mkdir -p $(COV_BUILD)
+	@rm -rf $(OSD_COV_OBJ)
+	@$(TIMED) $(COV_BUILD)/build_osd_small.verilate.time $(OSD_COV_VERILATOR) $(OSD_PARAMS_osd_small) \
+	  -f $(OSD_RTL_F) -f $(OSD_CHECKERS_F) -f $(OSD_TB_F) $(OSD_MODEL_C) -Mdir $(OSD_COV_OBJ) -o Vtb_osd \
+	  > $(COV_BUILD)/build_osd_small.log 2>&1 || \
+	  { grep -E '^%Error' $(COV_BUILD)/build_osd_small.log; \
+	    echo "coverage: the post-processor testbench does not build, see $(COV_BUILD)/build_osd_small.log"; exit 1; }
+	@$(TIMED) $(COV_BUILD)/build_osd_small.compile.time $(MAKE) --no-print-directory -C $(OSD_COV_OBJ) \
+	  -f Vtb_osd.mk $(COV_CXX_FLAGS) Vtb_osd >> $(COV_BUILD)/build_osd_small.log 2>&1 || \
+	  { grep -E 'error' $(COV_BUILD)/build_osd_small.log | head -n 20; \
+	    echo "coverage: the post-processor testbench does not compile, see $(COV_BUILD)/build_osd_small.log"; exit 1; }
+	@echo "coverage: built osd_small in $(call cpu_seconds,$(COV_BUILD)/build_osd_small.verilate.time) (Verilator)" \
+	  "and $(call cpu_seconds,$(COV_BUILD)/build_osd_small.compile.time) (C++)"
+
+$(OSD_COV_RUN_DIR)/osd_small/%.status: $(OSD_COV_OBJ)/Vtb_osd
+	@mkdir -p $(@D)
+	@ulimit -v $(COV_MEMORY_KB); $(TIMED) $(@D)/$*.time timeout $(COV_TIMEOUT) $< +TEST=$(basename $*) \
+	  +verilator+seed+$(OSD_COV_SEED_$*) +verilator+rand+reset+2 +verilator+error+limit+100 \
+	  +verilator+coverage+file+$(@D)/$*.dat > $(@D)/$*.log 2>&1; \
+	status=$$?; \
+	if [ $$status -eq 124 ]; then echo "wall-clock limit of $(COV_TIMEOUT) s" >> $(@D)/$*.log; fi; \
+	if [ $$status -eq 0 ] && ! grep -q '%Error' $(@D)/$*.log && \
+	  grep -q "^TEST PASSED $(basename $*)$$" $(@D)/$*.log; \
+	then echo pass > $@; else echo fail > $@; fi; \
+	echo "coverage run osd_small/$* $$(cat $@) in $(call cpu_seconds,$(@D)/$*.time)"
