@@ -826,8 +826,72 @@ below the used columns. Only ``decode_max`` and ``latency_max`` in the
 ``osd`` build run such a code, and the row names ``decode_max``, where the
 column generator's checker stops it. Three survivors
 (M54, M63, M71) are proved equivalent with eqy, and M55 is open with its
-reason in ``dv/mutants/verdicts.tsv``. Its line and branch coverage,
-covergroups and formal proofs are not measured yet.
+reason in ``dv/mutants/verdicts.tsv``.
+
+Post-processor coverage
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` compiles the post-processor's testbench in Verilator
+once, in the ``osd_small`` build, and runs every row of
+``dv/osd/tests.list`` that runs in that build (36 of the 42 rows). The six
+rows left out run only in the ``osd`` build: ``decode_acceptance`` and the
+latency, interval and bypass timing rows. A run takes under a CPU second,
+so the compile is nearly all of the cost. The data are merged with the
+decoder's, and the files ``rtl/ajk_osd_*.v`` are reported in a table of
+their own against a target of 90% of lines and 90% of branches. The RAM
+wrapper and the reset synchronizer, which both blocks instantiate, are
+counted with the decoder's files.
+
+The exclusions, each with its reason in ``dv/coverage/exclusions.txt``, are:
+
+- the default arms of the commit and output state registers and of the
+  configuration write's select, which no reachable encoding takes,
+- the padding of the order unit's column counts. No group of 16 columns is
+  padded in either build, and the count tree pads leaves only in the
+  ``osd`` build, which coverage does not compile.
+
+One branch stays open: the soft input's beat counter holds at its maximum
+only in a record of 128 beats or more, which no test sends.
+
+==================  =========================================================
+group               samples
+==================  =========================================================
+``cg_osd_result``   every result without an error code: ``SEARCH.K``
+                    (``none``, ``some``, ``max`` at ``MAX_SINGLES``), λ
+                    (``none``, ``one``, ``some``, ``max`` at
+                    ``MAX_LAMBDA``), K and λ above the non-pivot count,
+                    rank (``full``, ``deficient``, ``full_max_rows``),
+                    candidate kind (``e0``, ``single``, ``pair``), chosen
+                    index (``e0``, first, inner and last single, first,
+                    inner and last pair), bypass (``bypassed``, ``forced``,
+                    ``decoded`` after the hard decision failed) and
+                    ``SOLVED``. A bypassed result counts in ``cp_bypass``
+                    only.
+``cg_osd_error``    the error code of every result, all seven codes
+``cg_osd_resync``   pairing outside a flush: packets retired before a match
+                    (``packets_before_match``, ``several_before_match``), a
+                    record retired alone while enabled (``record_alone``)
+                    and while disabled (``record_disabled``)
+``cg_osd_flush``    every flush the block applies: ``lone_packet``,
+                    ``lone_record``, ``partial_packet``, ``partial_record``,
+                    ``backpressure`` (result stream held),
+                    ``nothing_held``, ``pairs_first`` and
+                    ``reset_in_flush``
+``cg_osd_stream``   a result held at its first beat, inside it and with the
+                    next result decided, a syndrome packet refused with the
+                    FIFO full and while disabled, a record refused while
+                    enabled, and a result and a syndrome packet held
+                    together
+==================  =========================================================
+
+The covergroups (``dv/osd/ajk_osd_coverage.svh``) read the environment and
+the scoreboard and draw no random numbers. They are built in an initial
+block of their own, so that the simulator runs stay as they were. The
+scoreboard decides pairing at the falling edge, and every new expected
+result is classified at the next rising edge by its id. A flush is a
+``FLUSH`` write that the block takes while disabled, and what the scoreboard
+retires in that cycle is what the flush retired. A result is sampled once
+the scoreboard has checked it, so every value sampled has matched the model.
 
 A survivor is proved equivalent with eqy from the configuration that its
 verdict names in ``dv/mutants/eqy/``, run by ``make mutants`` on the original
