@@ -136,10 +136,12 @@ module ajk_osd_seq #(
     wire seq_issue_done = seq_issuing_q && order_issue_valid && order_issue_synd;
 
     // A record stops counting as waiting once it is paired or is being retired, so
-    // that the syndrome input refuses a packet for it while disabled. A retire that
-    // finds the FIFO empty counts from its decision, which needs no tag compare.
+    // that the syndrome input refuses a packet for it while disabled. A record that
+    // will meet an empty FIFO counts as retired already while its ranks settle, and
+    // from its decision on, which needs no tag compare.
     wire seq_rec_dropping = (seq_state_q == SEQ_CMD) && (seq_cmd_action_q == ACT_RELEASE);
-    wire seq_rec_decided = seq_paired_q || seq_rec_dropping || (seq_pair_now && !seq_fifo_held);
+    wire seq_rec_lone = seq_pair_open && (order_rec_count != 2'd0) && seq_lone_record;
+    wire seq_rec_decided = seq_paired_q || seq_rec_dropping || seq_rec_lone;
 
     // CONTROL
     always @(posedge clk or negedge rst_n) begin

@@ -96,6 +96,12 @@ module ajk_osd_seq_checker #(
         seq_paired_q || (seq_out_valid && seq_out_error == AJK_OSD_JOB_UNPAIRED_SOFT) |-> seq_rec_decided)
     else $error("seq: a paired or retiring record still counts as waiting");
 
+    a_lone_not_waiting :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lone_retire && !seq_busy && !seq_paired_q && !seq_out_valid && order_rec_count != 0 |->
+            seq_rec_waiting == order_rec_count - 2'd1)
+    else $error("seq: a record bound for an empty FIFO still counts as waiting");
+
     a_job_held :
     assert property (@(posedge clk) disable iff (!rst_n) seq_job_held == seq_paired_q)
     else $error("seq: job held flag differs from the pairing");
