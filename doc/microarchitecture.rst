@@ -840,9 +840,11 @@ The host takes ``ENABLE``'s gate of a syndrome packet from
 ``host_fifo_count`` and ``seq_rec_waiting``, and idle from its own inputs,
 ``order_rec_count`` and ``seq_busy``. ``STATUS.BUSY`` is ``seq_busy`` or
 ``seq_job_held``, because a job enters the core once it is paired. A record
-leaves ``seq_rec_waiting`` in the cycle the sequencer decides to retire it
-against an empty FIFO, and otherwise from its command on, so that a disabled
-block refuses a packet for a record that is being retired. The host takes a
+leaves ``seq_rec_waiting`` once it is paired or its command is offered, and
+a record that is bound to meet an empty FIFO (the oldest record, while
+``ENABLE`` is 0, the sequencer is free and no packet is partly received)
+leaves it as soon as it is held, while its ranks still settle. A disabled
+block therefore refuses a packet for a record that it will retire. The host takes a
 result's length from ``cfg_corr_beats`` as it was in the last cycle before
 ``out_res_valid`` rose, because a commit can run while a result waits in the
 output unit.
@@ -851,7 +853,8 @@ While ``ENABLE`` is 0 and no packet is partly received, the sequencer also
 compares a ready record with an empty FIFO. Nothing matches, so the record
 gets an ``UNPAIRED_SOFT`` command at once, also a record that was already
 held when ``ENABLE`` was cleared. A packet whose first beat was taken before
-that cycle is partly received, and the record then waits for it as usual.
+the record ended, or while the core held a job, is partly received, and the
+record then waits for it as usual.
 
 Flush
 ~~~~~
