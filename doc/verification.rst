@@ -817,6 +817,12 @@ reaches the port at step 15 and the first decoded one at step 24 of the
 cover run, so depth 20 covers the first retirements and no decoded job.
 Simulation asserts the same properties in every post-processor test.
 
+Three faults applied to copies of the RTL show that the proofs can fail. A
+stage that reduces by the wrong check fails ``osd_elim/prove`` at step 6, a
+packet retired with the record's tag fails ``osd_pair/order_bmc`` at step 16,
+and an output unit that never hands over a result of one tag fails
+``osd_pair/progress`` at step 49. These copies are not kept.
+
 The post-processor's 30 mutant rows (M49 to M78) run in ``make mutants``
 against the tests their rows name, in the ``osd_small`` build, except M50.
 That row writes the derived sizes in every step of the commit's second walk
