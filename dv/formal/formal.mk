@@ -17,7 +17,8 @@ FORMAL_TASKS   := host_input/prove host_input/cover \
                   seq/cover_plain seq/cover_cluster seq/cover_fold2 \
                   vnu/own vnu/values vnu/cover \
                   osd_elim/prove osd_elim/cover \
-                  osd_pair/order osd_pair/order_bmc osd_pair/progress osd_pair/cover
+                  osd_pair/order osd_pair/order_bmc osd_pair/progress osd_pair/cover \
+                  osd_pair/cover_small
 FORMAL_TIMEOUT ?= 600
 
 .PHONY: formal formal-run

@@ -3,6 +3,7 @@ order
 order_bmc
 progress
 cover
+cover_small
 
 [options]
 order: mode prove
@@ -11,17 +12,21 @@ order_bmc: depth 20
 progress: mode prove
 cover: mode cover
 cover: depth 30
+cover_small: mode cover
+cover_small: depth 30
 
 [engines]
 order: abc pdr
 order_bmc: abc bmc3
 progress: abc pdr
 cover: smtbmc yices
+cover_small: smtbmc yices
 
 [script]
 order: read_slang -I. ajk_reset_sync.v ajk_ram_sp.v ajk_osd_host_regs.v ajk_osd_host_synd.v ajk_osd_host_soft.v ajk_osd_host_result.v ajk_osd_host.v ajk_osd_seq.v ajk_osd_order.v ajk_osd_out.v ajk_osd_top.v ajk_osd_top_props.sv ajk_osd_pair_props.sv ajk_osd_pair_formal.sv --top ajk_osd_pair_formal
 order_bmc: read_slang -I. ajk_reset_sync.v ajk_ram_sp.v ajk_osd_host_regs.v ajk_osd_host_synd.v ajk_osd_host_soft.v ajk_osd_host_result.v ajk_osd_host.v ajk_osd_seq.v ajk_osd_order.v ajk_osd_out.v ajk_osd_top.v ajk_osd_top_props.sv ajk_osd_pair_props.sv ajk_osd_pair_formal.sv --top ajk_osd_pair_formal
 progress: read_slang -I. ajk_reset_sync.v ajk_ram_sp.v ajk_osd_host_regs.v ajk_osd_host_synd.v ajk_osd_host_soft.v ajk_osd_host_result.v ajk_osd_host.v ajk_osd_seq.v ajk_osd_order.v ajk_osd_out.v ajk_osd_top.v ajk_osd_top_props.sv ajk_osd_pair_props.sv ajk_osd_pair_formal.sv --top ajk_osd_pair_formal -G MAX_ROWS=4
+cover_small: read_slang -I. ajk_reset_sync.v ajk_ram_sp.v ajk_osd_host_regs.v ajk_osd_host_synd.v ajk_osd_host_soft.v ajk_osd_host_result.v ajk_osd_host.v ajk_osd_seq.v ajk_osd_order.v ajk_osd_out.v ajk_osd_top.v ajk_osd_top_props.sv ajk_osd_pair_props.sv ajk_osd_pair_formal.sv --top ajk_osd_pair_formal -G MAX_ROWS=4
 cover: read_slang -I. ajk_reset_sync.v ajk_ram_sp.v ajk_osd_host_regs.v ajk_osd_host_synd.v ajk_osd_host_soft.v ajk_osd_host_result.v ajk_osd_host.v ajk_osd_seq.v ajk_osd_order.v ajk_osd_out.v ajk_osd_top.v ajk_osd_top_props.sv ajk_osd_pair_props.sv ajk_osd_pair_formal.sv --top ajk_osd_pair_formal
 prep -top ajk_osd_pair_formal
 flatten
