@@ -799,11 +799,11 @@ after it starts or after its previous result.
    * - ``osd_pair/progress``
      - the four progress bounds, at 4 rows and 5 columns
      - full proof (PDR)
-   * - ``osd_elim/cover``, ``osd_pair/cover``
+   * - ``osd_elim/cover``, ``osd_pair/cover``, ``osd_pair/cover_small``
      - a full chain, a leaving column, a nonzero residual, a reduced pivot,
        decoded, retired and disabled-record results, a flush that closes a
        packet or a record, retires a packet and ends
-     - cover to depth 16 and 30
+     - cover to depth 16, and to depth 30 at 65 and at 4 rows
 
 We exclude the syndrome from the zero exit, because its residual is nonzero
 whenever it lies outside the image of H. The chain's data properties of
