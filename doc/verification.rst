@@ -749,11 +749,15 @@ with ``make formal-run FORMAL_TASK=NAME``. They take two harnesses in
 ``dv/formal``.
 
 The chain harness holds ``ajk_osd_elim`` alone at 6 rows. Its proof assumes
-four rules of the column stream, and the chain checker asserts the same rules
+these rules of the column stream, and the chain checker asserts the same rules
 in every simulation:
 
-- the row count is 1 to ``MAX_ROWS`` while columns come in,
-- it changes only when no column has entered for ``MAX_ROWS`` + 3 cycles,
+- the row count is at most ``MAX_ROWS``, and 1 to ``MAX_ROWS`` while columns
+  come in,
+- a syndrome enters only when no other syndrome is in the chain,
+- it changes only between jobs, once the syndrome of the last job has left
+  (a commit needs the block idle), while beats of that job may still be in
+  the stages past its exit,
 - the chain is cleared after a change before the next column enters,
 - no column other than the syndrome has a bit past the last row.
 

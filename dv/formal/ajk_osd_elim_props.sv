@@ -21,10 +21,6 @@ module ajk_osd_elim_props #(
 
   `include "ajk_formal_env.svh"
 
-  // Beats stay in the chain for the stages, the exit select and the two pick levels.
-  localparam integer QUIET = MAX_ROWS + 3;
-  localparam integer QUIET_W = 8;
-
   // CHECKS OF EARLIER PIVOTS
   reg [MAX_ROWS-1:0] check_mask[0:MAX_ROWS-1];
   reg [MAX_ROWS-1:0] earlier_checks[0:MAX_ROWS];
@@ -41,7 +37,8 @@ module ajk_osd_elim_props #(
   end
 
   // CONFIGURATION HISTORY
-  reg  [QUIET_W-1:0] quiet_q;  // cycles since a column last entered, saturating
+  reg                job_columns_q;  // a column has entered since the last syndrome entered
+  reg  [        1:0] synd_flight_q;  // syndromes entered and not yet left, saturating
   reg  [        7:0] rows_q;
   reg                rows_moved_q;  // row count changed since the last clear
 
@@ -49,12 +46,17 @@ module ajk_osd_elim_props #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quiet_q      <= {QUIET_W{1'b1}};
+      job_columns_q <= 1'b0;
+      synd_flight_q <= 2'd0;
       rows_q       <= 8'd0;
       rows_moved_q <= 1'b0;
     end else begin
-      if (colgen_col_valid) quiet_q <= {QUIET_W{1'b0}};
-      else if (quiet_q != {QUIET_W{1'b1}}) quiet_q <= quiet_q + 1'b1;
+      if (colgen_col_valid) job_columns_q <= !colgen_col_synd;
+      if ((colgen_col_valid && colgen_col_synd) && !(elim_out_valid && elim_out_synd)) begin
+        if (synd_flight_q != 2'd3) synd_flight_q <= synd_flight_q + 1'b1;
+      end else if (!(colgen_col_valid && colgen_col_synd) && (elim_out_valid && elim_out_synd)) begin
+        if (synd_flight_q != 2'd0) synd_flight_q <= synd_flight_q - 1'b1;
+      end
       rows_q       <= cfg_rows;
       rows_moved_q <= !seq_chain_clear && (rows_moved_q || rows_change);
     end
@@ -84,8 +86,12 @@ module ajk_osd_elim_props #(
 
   `AJK_ENV(env_rows_legal, disable iff (!rst_n)
            !colgen_col_valid || (cfg_rows >= 8'd1 && cfg_rows <= MAX_ROWS))
-  `AJK_ENV(env_rows_quiet, disable iff (!rst_n)
-           !rows_change || (!colgen_col_valid && quiet_q >= QUIET))
+  `AJK_ENV(env_rows_in_range, disable iff (!rst_n)
+           cfg_rows <= MAX_ROWS)
+  `AJK_ENV(env_synd_single, disable iff (!rst_n)
+           !(colgen_col_valid && colgen_col_synd) || synd_flight_q == 2'd0)
+  `AJK_ENV(env_rows_between_jobs, disable iff (!rst_n)
+           !rows_change || (!colgen_col_valid && !job_columns_q && synd_flight_q == 2'd0))
   `AJK_ENV(env_rows_cleared, disable iff (!rst_n)
            !colgen_col_valid || !(rows_moved_q || (rows_change && !seq_chain_clear)))
   `AJK_ENV(env_column_in_code, disable iff (!rst_n)

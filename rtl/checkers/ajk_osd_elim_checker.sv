@@ -176,9 +176,8 @@ module ajk_osd_elim_checker #(
 
     // INPUT RULES OF THE CHAIN PROOF
     // The proof assumes these of the column stream and the row count.
-    localparam int QUIET = MAX_ROWS + 3;  // cycles a beat can stay in the chain
-
-    int   quiet_cycles;
+    logic job_columns;  // a column has entered since the last syndrome entered
+    int   synd_flight;  // syndromes entered and not yet left
     logic [7:0] rows_last;
     logic rows_moved;  // row count changed since the last clear
     logic rows_change;
@@ -192,12 +191,14 @@ module ajk_osd_elim_checker #(
 
     always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            quiet_cycles <= QUIET;
+            job_columns  <= 1'b0;
+            synd_flight  <= 0;
             rows_last    <= '0;
             rows_moved   <= 1'b0;
         end else begin
-            if (colgen_col_valid) quiet_cycles <= 0;
-            else if (quiet_cycles < QUIET) quiet_cycles <= quiet_cycles + 1;
+            if (colgen_col_valid) job_columns <= !colgen_col_synd;
+            synd_flight <= synd_flight + int'(colgen_col_valid && colgen_col_synd) -
+                int'(elim_out_valid && elim_out_synd);
             rows_last  <= cfg_rows;
             rows_moved <= !seq_chain_clear && (rows_moved || rows_change);
         end
@@ -208,10 +209,22 @@ module ajk_osd_elim_checker #(
         colgen_col_valid |-> cfg_rows >= 8'd1 && int'(cfg_rows) <= MAX_ROWS)
     else $error("elim: column entered with row count %0d", cfg_rows);
 
-    a_env_rows_quiet :
+    a_env_rows_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rows_change |-> !colgen_col_valid && quiet_cycles >= QUIET)
-    else $error("elim: row count changed with a beat in the chain");
+        int'(cfg_rows) <= MAX_ROWS)
+    else $error("elim: row count %0d past the chain", cfg_rows);
+
+    a_env_synd_single :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        colgen_col_valid && colgen_col_synd |-> synd_flight == 0)
+    else $error("elim: a syndrome entered while another was in the chain");
+
+    // A commit needs the block idle, so the row count changes only between jobs.
+    // Beats of the last job may still be in the stages past its exit.
+    a_env_rows_between_jobs :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rows_change |-> !colgen_col_valid && !job_columns && synd_flight == 0)
+    else $error("elim: row count changed while a job was in the chain");
 
     a_env_rows_cleared :
     assert property (@(posedge clk) disable iff (!rst_n)
