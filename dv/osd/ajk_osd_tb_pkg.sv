@@ -24,6 +24,7 @@ package ajk_osd_tb_pkg;
   `include "ajk_osd_scoreboard.svh"
   `include "ajk_stream_bfm.svh"
   `include "ajk_osd_env.svh"
+  `include "ajk_osd_coverage.svh"
   `include "ajk_osd_test_base.svh"
   `include "ajk_osd_tests_regs.svh"
   `include "ajk_osd_tests_decode.svh"

@@ -165,4 +165,13 @@ module tb_osd;
       $finish;
     end
   end
+
+  // FUNCTIONAL COVERAGE
+  // Built in a thread of its own, so that its objects take nothing from the test's random state.
+  ajk_osd_coverage cov;
+  initial begin
+    wait (env != null);
+    cov = new(env);
+    cov.run();
+  end
 endmodule
