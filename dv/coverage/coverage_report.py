@@ -15,9 +15,11 @@ parser.add_argument("--out", type=Path, required=True)
 parser.add_argument("--osd-runs", type=Path)
 parser.add_argument("--osd-tests", type=Path)
 parser.add_argument("--osd-target", type=float)
-parser.add_argument("--osd", nargs="*", default=[], help="post-processor runs as BUILD/TEST.SEEDNAME")
+parser.add_argument("--osd", nargs="*", help="post-processor runs as BUILD/TEST.SEEDNAME")
 parser.add_argument("names", nargs="+", help="runs as BUILD/TEST.SEEDNAME")
 args = parser.parse_args()
+if args.osd is not None and not args.osd:
+    parser.error("--osd names no runs")
 if args.osd and (args.osd_runs is None or args.osd_tests is None or args.osd_target is None):
     parser.error("--osd needs --osd-runs, --osd-tests and --osd-target")
 
@@ -276,6 +278,8 @@ for name in unhit:
 # COVERGROUP BINS
 if not bins:
     problems.append("the merged data holds no covergroup bins")
+if args.osd and not any(name.startswith("cg_osd_") for name in bins):
+    problems.append("the post-processor's runs left no covergroup bins")
 print("\ncovergroup bins of the test plan:")
 for name in sorted(bins):
     note = ""
