@@ -845,9 +845,9 @@ Post-processor coverage
 once, in the ``osd_small`` build, and runs every row of
 ``dv/osd/tests.list`` that runs in that build (36 of the 42 rows). The six
 rows left out run only in the ``osd`` build: ``decode_acceptance`` and the
-latency, interval and bypass timing rows. A run takes under a CPU second,
-so the compile is nearly all of the cost. The data are merged with the
-decoder's, and the files ``rtl/ajk_osd_*.v`` are reported in a table of
+latency, interval and bypass timing rows. The compile takes about seven CPU
+minutes and the 36 runs about 11 CPU seconds together. The data are merged
+with the decoder's, and the files ``rtl/ajk_osd_*.v`` are reported in a table of
 their own against a target of 90% of lines and 90% of branches. The RAM
 wrapper and the reset synchronizer, which both blocks instantiate, are
 counted with the decoder's files.
@@ -860,8 +860,18 @@ The exclusions, each with its reason in ``dv/coverage/exclusions.txt``, are:
   padded in either build, and the count tree pads leaves only in the
   ``osd`` build, which coverage does not compile.
 
-One branch stays open: the soft input's beat counter holds at its maximum
-only in a record of 128 beats or more, which no test sends.
+One branch stays open. The soft input's beat counter holds at its maximum
+only in a record of 128 beats or more, and none of these runs sends one.
+
+``make coverage`` measures 1,202 of 1,202 lines (100%) and 647 of 648
+branches (99.8%) of the post-processor's files, and every one of its 53
+bins is hit, with none excluded.
+
+Two cover properties of the bound checkers are not hit by these runs. The
+host checker's short syndrome packet that ends with ``tlast`` cannot occur
+in ``osd_small``, where a syndrome packet has one beat and a short one comes
+only from a flush. The order checker's ``c_back_to_back`` (a record's first
+beat in the cycle after the previous record is done) is not reached either.
 
 ==================  =========================================================
 group               samples
