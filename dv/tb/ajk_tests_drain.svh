@@ -21,10 +21,28 @@ class ajk_test_drained_status extends ajk_test_spec;
     env.wait_cycles(2);
   endtask
 
+  // Held streams by index. Verilator 5.052 aborted on an initialized local array of strings
+  // here, so the names come from a function.
+  function string kind_name(int k);
+    case (k)
+      0: return "result";
+      1: return "soft";
+      2: return "both";
+      3: return "result_part";
+      default: return "soft_part";
+    endcase
+  endfunction
+
   virtual task body();
-    ajk_code code = ajk_codes::gross(40);
-    string kinds[5] = '{"result", "soft", "both", "result_part", "soft_part"};
+    ajk_code code;
     ajk_job job;
+    string kind;
+    string when;
+    bit hold_res;
+    bit hold_soft;
+    bit counts;
+
+    code = ajk_codes::gross(40);
 
     // FIRST READ AFTER RESET
     env.reset($urandom_range(6, 1));
@@ -34,14 +52,14 @@ class ajk_test_drained_status extends ajk_test_spec;
     env.program_ok(code);
     expect_status(1, 1, "enabled with no job");
 
-    foreach (kinds[k]) begin
-      bit hold_res = (kinds[k] != "soft" && kinds[k] != "soft_part");
-      bit hold_soft = (kinds[k] != "result" && kinds[k] != "result_part");
+    for (int k = 0; k < 5; k++) begin
+      kind      = kind_name(k);
+      hold_res  = (kind != "soft" && kind != "soft_part");
+      hold_soft = (kind != "result" && kind != "result_part");
       // Without the soft output only the result counts, so holding the soft stream alone
       // leaves the block drained once the result is read.
-      bit counts = hold_res || env.soft_built;
-      string when;
-      $display("[%0d] held: %s", env.cycle(), kinds[k]);
+      counts    = hold_res || env.soft_built;
+      $display("[%0d] held: %s", env.cycle(), kind);
 
       // DECODING
       job = job_with_iterations(code, 10, 20_000);
@@ -52,24 +70,24 @@ class ajk_test_drained_status extends ajk_test_spec;
         env.send(job);
       join_none
       while (job.last_beat_cycle == 0) env.wait_cycles(1);
-      expect_status(0, 0, {"with a job in the core, ", kinds[k], " held"});
+      expect_status(0, 0, {"with a job in the core, ", kind, " held"});
 
       // HELD
       if (hold_res) while (job.offered_cycle == 0) env.wait_cycles(1);
       if (hold_soft && env.soft_built) while (!env.soft_mon.vif.tvalid) env.wait_cycles(1);
       if (!hold_res) while (!job.got_result) env.wait_cycles(1);
       if (!hold_soft && env.soft_built) while (!job.got_soft) env.wait_cycles(1);
-      if (kinds[k] == "result_part") take_part(env.res_mon);
-      if (kinds[k] == "soft_part" && env.soft_built) take_part(env.soft_mon);
+      if (kind == "result_part") take_part(env.res_mon);
+      if (kind == "soft_part" && env.soft_built) take_part(env.soft_mon);
       env.wait_cycles(20);
-      when = {"with the ", kinds[k], " stream held"};
+      when = {"with the ", kind, " stream held"};
       for (int n = 0; n < 4; n++) begin
         expect_status(1, !counts, when);
         env.wait_cycles($urandom_range(80, 10));
       end
 
       // ENABLE cleared with the outputs held, as software drains the block
-      if (kinds[k] == "both") begin
+      if (kind == "both") begin
         env.set_enable(0);
         expect_status(1, 0, {when, " and ENABLE cleared"});
       end
@@ -78,8 +96,8 @@ class ajk_test_drained_status extends ajk_test_spec;
       env.res_mon.hold  = 0;
       env.soft_mon.hold = 0;
       env.wait_drained();
-      expect_status(1, 1, {"after the ", kinds[k], " stream was released"});
-      if (kinds[k] == "both") env.program_ok(code);
+      expect_status(1, 1, {"after the ", kind, " stream was released"});
+      if (kind == "both") env.program_ok(code);
     end
 
     // RESET WITH BOTH STREAMS HELD
