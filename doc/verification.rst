@@ -487,9 +487,6 @@ Known gaps
 
 - ``make coverage`` leaves out ``soak``. ``soak_reset`` runs the same
   generator with resets and is measured.
-- The coverage subset of section Coverage run has not been measured in
-  full yet. The last measured figures (99.7% of lines, 99.0% of branches
-  and 63 of 63 bins) are of the 81 runs that ``make coverage`` ran before.
 - ``make coverage`` measures only the three shipped builds. The builds with
   one, two and four engines are checked against the model by ``make test``
   and add nothing to the coverage figures.
