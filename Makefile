@@ -83,3 +83,4 @@ include dv/osd/chain/chain.mk
 include dv/formal/formal.mk
 include tools/synth.mk
 include tools/pnr.mk
+include tools/gl.mk
