@@ -174,4 +174,34 @@ module ajk_osd_tb_port_checker (
       {rdata, rresp}
   ))
   else $error("read data is unknown");
+
+  // CONTROL OUTPUTS AFTER RESET
+  // Checked from the first edge after rst_n first rises to the end of the test, later resets
+  // included, because a netlist started from unknown values must leave reset with them known.
+  logic released;
+
+  initial begin
+    released = 1'b0;
+    wait (rst_n === 1'b0);
+    wait (rst_n === 1'b1);
+    released = 1'b1;
+  end
+
+  a_control_known :
+  assert property (@(posedge clk) released |-> !$isunknown(
+      {
+        awready,
+        wready,
+        bvalid,
+        bresp,
+        arready,
+        rvalid,
+        rresp,
+        synd_tready,
+        soft_tready,
+        res_tvalid,
+        res_tlast
+      }
+  ))
+  else $error("a control output is unknown after reset");
 endmodule
