@@ -153,4 +153,35 @@ module ajk_tb_port_checker #(
       {awready, wready, bvalid, arready, rvalid, synd_tready, res_tvalid, soft_tvalid}
   ))
   else $error("a handshake output is unknown");
+
+  // CONTROL OUTPUTS AFTER RESET
+  // Checked from the first edge after rst_n first rises to the end of the test, later resets
+  // included, because a netlist started from unknown values must leave reset with them known.
+  logic released;
+
+  initial begin
+    released = 1'b0;
+    wait (rst_n === 1'b0);
+    wait (rst_n === 1'b1);
+    released = 1'b1;
+  end
+
+  a_control_known :
+  assert property (@(posedge clk) released |-> !$isunknown(
+      {
+        awready,
+        wready,
+        bvalid,
+        bresp,
+        arready,
+        rvalid,
+        rresp,
+        synd_tready,
+        res_tvalid,
+        res_tlast,
+        soft_tvalid,
+        soft_tlast
+      }
+  ))
+  else $error("a control output is unknown after reset");
 endmodule
