@@ -32,6 +32,7 @@ package ajk_osd_tb_pkg;
   `include "ajk_osd_tests_perf.svh"
   `include "ajk_osd_tests_corner.svh"
   `include "ajk_osd_tests_flush.svh"
+  `include "ajk_osd_tests_accuracy.svh"
 
   function automatic ajk_osd_test ajk_osd_make_test(string name, ajk_osd_env env);
     case (name)
@@ -191,6 +192,12 @@ package ajk_osd_tb_pkg;
         ajk_osd_test_random_traffic test = new(env, "random_traffic_flush", 1);
         return test;
       end
+`ifdef AJK_OSD_ACCURACY
+      "accuracy": begin
+        ajk_osd_test_accuracy test = new(env);
+        return test;
+      end
+`endif
       default: return null;
     endcase
   endfunction
