@@ -32,6 +32,8 @@ package ajk_osd_tb_pkg;
   `include "ajk_osd_tests_perf.svh"
   `include "ajk_osd_tests_corner.svh"
   `include "ajk_osd_tests_flush.svh"
+  `include "ajk_osd_tests_spec_regs.svh"
+  `include "ajk_osd_tests_spec_flow.svh"
   `include "ajk_osd_tests_accuracy.svh"
 
   function automatic ajk_osd_test ajk_osd_make_test(string name, ajk_osd_env env);
@@ -190,6 +192,26 @@ package ajk_osd_tb_pkg;
       end
       "random_traffic_flush": begin
         ajk_osd_test_random_traffic test = new(env, "random_traffic_flush", 1);
+        return test;
+      end
+      "spec_reg_map": begin
+        ajk_osd_test_spec_reg_map test = new(env);
+        return test;
+      end
+      "spec_ctrl_rules": begin
+        ajk_osd_test_spec_ctrl_rules test = new(env);
+        return test;
+      end
+      "spec_reset_access": begin
+        ajk_osd_test_spec_reset_access test = new(env);
+        return test;
+      end
+      "spec_same_tag": begin
+        ajk_osd_test_spec_same_tag test = new(env);
+        return test;
+      end
+      "spec_record_commit": begin
+        ajk_osd_test_spec_record_commit test = new(env);
         return test;
       end
 `ifdef AJK_OSD_ACCURACY
