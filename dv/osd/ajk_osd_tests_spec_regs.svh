@@ -322,6 +322,93 @@ class ajk_osd_test_spec_reg_map extends ajk_osd_spec_test;
     env.axil.read_lock.put();
   endtask
 
+  // A second write offered while the first one's response waits must not be taken before that
+  // response is, because the slave handles one write at a time. Both land.
+  task write_behind_response(bit [11:0] first, bit [31:0] first_data, bit [11:0] second,
+                             bit [31:0] second_data, int hold);
+    virtual ajk_axil_if vif = env.axil.vif;
+    int waited = 0;
+    void'(ajk_osd_dpi_reg_write(32'(first), first_data, 32'hF, 1));
+    void'(ajk_osd_dpi_reg_write(32'(second), second_data, 32'hF, 1));
+    env.axil.write_lock.get();
+    @(posedge vif.clk);
+    vif.awvalid <= 1;
+    vif.awaddr  <= first;
+    vif.wvalid  <= 1;
+    vif.wdata   <= first_data;
+    vif.wstrb   <= 4'hF;
+    vif.bready  <= 0;
+    do @(posedge vif.clk); while (!(vif.awready && vif.wready) && ++waited < 100);
+    vif.awaddr <= second;
+    vif.wdata  <= second_data;
+    waited = 0;
+    do @(posedge vif.clk); while (!vif.bvalid && ++waited < 300);
+    repeat (hold) begin
+      @(posedge vif.clk);
+      if (vif.awready || vif.wready)
+        fail($sformatf("a write to %s was taken while the response of a write to %s waited",
+                       name_of(second), name_of(first)));
+    end
+    vif.bready <= 1;
+    @(posedge vif.clk);
+    if (!vif.bvalid || vif.bresp != OKAY)
+      fail($sformatf("write to %s: BVALID %0d, BRESP %0d", name_of(first), vif.bvalid, vif.bresp));
+    waited = 0;
+    while (!(vif.awvalid && vif.awready) && waited++ < 100) begin
+      if (vif.bvalid && vif.bready) vif.bready <= 0;
+      @(posedge vif.clk);
+    end
+    vif.awvalid <= 0;
+    vif.wvalid  <= 0;
+    vif.bready  <= 1;
+    waited = 0;
+    do @(posedge vif.clk); while (!vif.bvalid && ++waited < 300);
+    if (vif.bresp != OKAY)
+      fail($sformatf("write to %s behind another: BRESP %0d", name_of(second), vif.bresp));
+    vif.bready <= 0;
+    env.axil.write_lock.put();
+    config_value[first]  = first_data & writable[index_of[first]];
+    config_value[second] = second_data & writable[index_of[second]];
+  endtask
+
+  // The same for reads: a second read waits until the first one's data is taken.
+  task read_behind_data(bit [11:0] first, bit [11:0] second, int hold);
+    virtual ajk_axil_if vif = env.axil.vif;
+    int waited = 0;
+    bit [31:0] first_data;
+    env.axil.read_lock.get();
+    @(posedge vif.clk);
+    vif.arvalid <= 1;
+    vif.araddr  <= first;
+    vif.rready  <= 0;
+    do @(posedge vif.clk); while (!vif.arready && ++waited < 100);
+    vif.araddr <= second;
+    waited = 0;
+    do @(posedge vif.clk); while (!vif.rvalid && ++waited < 300);
+    repeat (hold) begin
+      @(posedge vif.clk);
+      if (vif.arready)
+        fail($sformatf("a read of %s was taken while the data of a read of %s waited",
+                       name_of(second), name_of(first)));
+    end
+    vif.rready <= 1;
+    @(posedge vif.clk);
+    first_data = vif.rdata;
+    if (!vif.rvalid || first_data != expected(first))
+      fail($sformatf("read of %s: 0x%08x, expected 0x%08x", name_of(first), first_data,
+                     expected(first)));
+    waited = 0;
+    while (!(vif.arvalid && vif.arready) && waited++ < 100) @(posedge vif.clk);
+    vif.arvalid <= 0;
+    waited = 0;
+    do @(posedge vif.clk); while (!vif.rvalid && ++waited < 300);
+    if (vif.rdata != expected(second) || vif.rresp != OKAY)
+      fail($sformatf("read of %s behind another: 0x%08x resp %0d, expected 0x%08x",
+                     name_of(second), vif.rdata, vif.rresp, expected(second)));
+    vif.rready <= 0;
+    env.axil.read_lock.put();
+  endtask
+
   virtual task body();
     // FIRST CYCLE AFTER RESET
     env.axil.max_delay = 0;
@@ -409,7 +496,9 @@ class ajk_osd_test_spec_reg_map extends ajk_osd_spec_test;
     split_write(OFFSET_SLOT + 12'h64, 32'h0000_0B73, 1, 1, 0);
     held_read(OFFSET_COST + 12'h4, 9);
     held_read(OFFSET_ID, 3);
-    check_map("after writes with split channels");
+    write_behind_response(OFFSET_COST + 12'h8, 32'h0000_003C, OFFSET_MODE, 32'h0, 7);
+    read_behind_data(OFFSET_SEARCH, OFFSET_CAPACITY, 7);
+    check_map("after writes with split channels and accesses behind waiting responses");
 
     // A READ AND A WRITE OF DIFFERENT REGISTERS TOGETHER
     for (int n = 0; n < 6; n++) begin
