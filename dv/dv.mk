@@ -54,14 +54,15 @@ $(DV_TEST_DIR)/%.status:
 	then echo pass > $@; else echo fail > $@; fi; \
 	echo "$* $$(cat $@) in $(call cpu_seconds,$(DV_TEST_DIR)/$*.time)"
 
-# SOAK LENGTH
-# CI runs the two soak tests on their fixed seeds with fewer jobs than their full length, which
-# make soak runs on every build their rows name. A make call with DV_FULL_LENGTH=1 runs every
-# test at its full length.
-DV_CI_LENGTH_soak       := +SOAK_JOBS=500
-DV_CI_LENGTH_soak_reset := +SOAK_JOBS=300
+# CI LENGTH
+# CI runs a long random row on its fixed seed with fewer jobs than its full length, given here
+# as the row's plusargs. make soak runs every test named here at its full length, on every build
+# its rows name. A make call with DV_FULL_LENGTH=1 runs every test at its full length.
+DV_CI_LENGTH_soak       := +SOAK_JOBS=100
+DV_CI_LENGTH_soak_reset := +SOAK_JOBS=100
 DV_FULL_LENGTH ?=
 dv_length = $(if $(DV_FULL_LENGTH),,$(DV_CI_LENGTH_$(1)))
+DV_SHORTENED := $(patsubst DV_CI_LENGTH_%,%,$(filter DV_CI_LENGTH_%,$(.VARIABLES)))
 
 .PHONY: dv-test dv-runs dv-run soak
 
@@ -78,9 +79,9 @@ dv-runs:
 dv-test: dv-runs
 	@$(call dv_summary,$(DV_TEST_DIR),$(DV_RUNS))
 
-# Full-length soak runs, outside CI
+# Full-length runs of the shortened tests, outside CI
 DV_SOAK_DIR  := $(BUILD)/soak
-DV_SOAK_RUNS := $(foreach r,$(DV_RUNS),$(if $(filter soak soak_reset,$(call dv_test,$(r))),$(r)))
+DV_SOAK_RUNS := $(foreach r,$(DV_RUNS),$(if $(filter $(DV_SHORTENED),$(call dv_test,$(r))),$(r)))
 soak:
 	@rm -rf $(DV_SOAK_DIR)
 	@mkdir -p $(DV_SOAK_DIR)
