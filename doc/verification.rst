@@ -235,7 +235,7 @@ every test. A test runs on every build its row names.
    * - reset in a commit, after a failed commit, with results held on both
        streams, on one or partly sent, and a packet waiting for ``ENABLE``,
        then a write, a read and a syndrome beat in the first cycle
-     - ``reset_in_commit``, also on the engine builds
+     - ``reset_in_commit``
      - none
    * - reset in a register write in mid-traffic (taken with its response
        held, taken and reset before the response, address alone, data
@@ -266,13 +266,13 @@ the rules of section Builds in CI give them.
      - ``cluster_idle_engine`` from a random initial state
      - ``cg_config.cp_engine_idle.idle``, ``all_busy``
    * - results independent of ``CLU_ENGINES`` (1 to 4, both schedules)
-     - every cluster test, each against the one model,
-       ``layered_three_types``, and the model self-test (``make test``),
-       which decodes every cluster case with 1 to 4 engines
+     - the engine-build rows of section Builds in CI, each against the one
+       model, and the model self-test (``make test``), which decodes every
+       cluster case with 1 to 4 engines
      - none (compared across builds)
    * - four-type code, two passes with three engines and one with four
-     - ``latency_four_types`` (not on ``no_soft``), ``cluster_mirror_pass``,
-       ``cluster_idle_engine``
+     - ``latency_four_types`` (also with four engines),
+       ``cluster_mirror_pass``, ``cluster_idle_engine``
      - none
    * - entries of every engine at the two-word numbering, prefix read-ahead
        across the word boundary
@@ -282,15 +282,15 @@ the rules of section Builds in CI give them.
      - ``abort_cluster_pass``, ``review_abort_fold2``
      - none
    * - first job right after a commit, pass table just written
-     - ``review_commit_then_job``, also on ``no_cluster``
+     - ``review_commit_then_job``
      - none
    * - ``STORAGE`` counted per engine, so a configuration can commit with
        more engines and fail with fewer
-     - ``commit_rules`` in every build but ``no_soft``, and the model
-       self-test
+     - ``commit_rules`` in the ``default``, ``no_cluster`` and engine
+       builds, and the model self-test
      - none
    * - ``ID.CLU_ENGINES``
-     - ``reg_access`` in every build
+     - ``reg_access`` in the shipped builds and with four engines
      - none
 
 Design review findings
@@ -351,69 +351,74 @@ Builds in CI
 ------------
 
 Every row of the test list runs in the ``default`` build. A row runs in
-another build only where it reaches logic that differs there. The rules
-below give the builds column of every row.
+another build only where it reaches logic that differs there, and the table
+below gives that logic for every such run. The other rows run in the
+``default`` build alone.
 
-``no_cluster`` has no cluster engine. Its registers read ``TYPES``,
-``TYPE`` and ``WEIGHT`` as 0, its commit checks no cluster rule, its
-message memory has fewer planes, its variable unit merges no cluster
-messages and its sequencer walks no cluster pass. A row runs there when it:
+``no_cluster`` has no cluster engine. Its registers read ``TYPES``, ``TYPE``
+and ``WEIGHT`` as 0, its commit checks no cluster rule, its message memory
+has one plane, its variable unit merges no cluster messages and its
+sequencer walks no cluster pass. ``no_soft`` has no soft stream, no
+oscillation counters and no soft half in the output buffers, and reads 0 in
+``ID.SOFT``. The engine builds change the engine count alone. Their engines
+are copies of the default build's, so what differs is the grouping limit of
+a flooding pass, the storage limit of the last engine, the width of the
+widest pass and ``ID.CLU_ENGINES``.
 
-- reads the register image or commits (``reg_access``, ``commit_rules``,
-  ``reg_rules_edges``, ``commit_order``, ``review_commit_then_job``,
-  ``reset_in_commit``),
-- decodes plain codes through the message memory and the variable unit
-  (``decode_gross``, ``decode_random_codes``, ``saturating_priors``,
-  ``lift_one``, ``lift_max``, ``layered_plain_9x9``),
-- decodes codes whose cluster types the build ignores
-  (``random_cluster_codes``),
-- aborts inside the plain pass walk (``abort_mid_iteration``,
-  ``abort_in_check``),
-- measures the plain schedule (``latency``, ``throughput``),
-- or mixes all of these at random (``stress``, ``soak_reset``).
+==============  =====================================  ==============================================
+build           row (seed name)                        logic it reaches there
+==============  =====================================  ==============================================
+``no_cluster``  ``reg_access`` (base)                  register image without the cluster registers
+\               ``commit_rules`` (base)                commit without the cluster rules
+\               ``decode_random_codes`` (third)        one-plane memory and the variable unit without
+                                                       the merge, random lifts, both schedules
+\               ``layered_plain_9x9`` (base)           layered walk of a one-word fold (finding 1.11)
+\               ``random_cluster_codes`` (base)        cluster types written, ignored and decoded as
+                                                       plain codes
+\               ``latency`` (base)                     latency of the plain build against its target
+\               ``soak_reset`` (shipped)               all of the above at random, with resets
+``no_soft``     ``reg_access`` (base)                  ``ID.SOFT`` at 0
+\               ``output_backpressure`` (base)         results held in buffers without a soft half
+\               ``drained_status`` (base)              ``STATUS.DRAINED`` from the result stream alone
+\               ``abort_result_waiting`` (base)        abort with a result waiting in those buffers
+\               ``packet_errors`` (base)               empty results packed without soft fields
+\               ``reset_traffic`` (base)               reset with results held
+\               ``latency`` (base)                     latency without the soft fields against its
+                                                       target
+\               ``soak_reset`` (shipped)               all of the above at random, with resets
+``engines1``    ``commit_rules`` (engines)             ``STORAGE`` of engine 0 alone
+\               ``cluster_sixteen_types`` (base)       sixteen passes of one type, the longest walk
+\               ``random_cluster_codes`` (engines)     random codes of both schedules, every type a
+                                                       pass
+``engines2``    ``commit_rules`` (engines)             engine 1 as the last engine, filled to its
+                                                       eight passes
+``engines4``    ``latency_four_types`` (base)          one pass of four types, the README's figure
+                                                       with four engines
+\               ``commit_rules`` (engines)             ``STORAGE`` of engine 3
+\               ``reg_access`` (engines)               ``ID.CLU_ENGINES`` at 4, its one value with the
+                                                       top bit set
+\               ``soak_reset`` (engines)               random codes of up to sixteen types in passes
+                                                       of four, with resets
+==============  =====================================  ==============================================
 
-``no_soft`` has no soft stream, no oscillation counters and no soft half in
-the output buffers, and reads 0 in ``ID.SOFT``. A row runs there when it:
+Nothing else runs in an engine build. A code whose passes change with the
+engine count walks them with the same logic as in the default build, where
+the cluster rows check it against the model, and the model self-test
+decodes every cluster case with one to four engines. The abort, reset and
+review rows reach the same logic in every engine build. ``commit_rules``
+does not run in ``no_soft``, whose commit is the default build's.
 
-- holds, aborts or drains results in the output buffers
-  (``output_backpressure``, ``abort_result_waiting``,
-  ``reconfig_soft_waiting``, ``drained_status``),
-- sends packets that get empty results (``packet_errors``),
-- resets with results held (``reset_traffic``, ``reset_in_commit``),
-- reads ``ID`` (``reg_access``),
-- measures latency and interval (``latency``, ``throughput``),
-- or decodes without the oscillation counters on a cluster code and at
-  random (``cluster_one_type``, ``random_cluster_codes``, ``stress``,
-  ``soak_reset``).
+``throughput`` runs in the ``default`` build alone. The job interval
+follows from the latency of the gross code, which ``latency`` checks in each
+shipped build, and ``throughput`` measured the same intervals in all three
+builds when it ran there.
 
-The engine builds differ from the default build's three engines in the
-cluster unit's engine count, the commit's grouping of types into passes,
-the sequencer's pass walk and the message memory's planes. In flooding a
-pass holds up to ``CLU_ENGINES`` adjacent types of one row pair, and in
-layered every type is a pass of its own. We call k the longest run of
-adjacent types of one row pair in a row's flooding codes. A row runs in:
-
-- ``engines1`` when k is 2 or more,
-- ``engines2`` when k is 3 or more,
-- ``engines4`` when k is 4 or more,
-- all three when it reads ``ID.CLU_ENGINES`` or commits against the
-  per-engine ``STORAGE`` (``reg_access``, ``commit_rules``,
-  ``reset_in_commit``), numbers entries per engine or draws its row pairs
-  and types at random (``review_fold2_engines``, ``review_row_pairs``,
-  ``review_abort_fold2``, ``review_commit_then_job``,
-  ``random_cluster_codes``), or leaves engines idle on purpose
-  (``cluster_idle_engine``).
-
-Below these thresholds the passes are the same as in the default build, and
-the rest of the engine-count logic (engines beside engine 0 left idle) is
-reached in the default build. A code with one type per row pair, or one
-that runs only layered, therefore runs in no engine build. ``soak_reset``
-runs its random codes of up to sixteen types in ``engines4`` too.
-
-The two soak tests run 500 (``soak``) and 300 (``soak_reset``) jobs in
-``make test`` and the mutant runs, on their fixed seeds. ``make soak`` runs
-every soak row at its full length of 3,000 and 1,000 jobs, in every build
-its row names, and is run for a release.
+``soak`` and ``soak_reset`` run 100 jobs each in ``make test``, the mutant
+runs and ``make coverage``, on their fixed seeds. The rows that CI runs
+shorter are the tests with a ``DV_CI_LENGTH_<test>`` in ``dv/dv.mk``, and
+``make soak`` runs each of them at its full length (3,000 jobs for ``soak``
+and 1,000 for ``soak_reset``) in every build its rows name. A release runs
+``make soak``.
 
 Coverage run
 ------------
@@ -462,7 +467,7 @@ reach, the latency and accuracy measurements, and ``soak``, for which the
 random rows and ``soak_reset`` stand. ``make test`` runs every row. The two
 smaller builds run the tests that reach what differs in them: the register
 image without cluster types and plain rows only, and the output buffers
-without a soft stream. ``soak_reset`` runs its CI length of 300 jobs here.
+without a soft stream. ``soak_reset`` runs its CI length of 100 jobs here.
 
 The Verilator step of each build runs on one thread, and its C++ compile
 runs as a sub-make that takes the cores of the make call. The builds
