@@ -1,47 +1,73 @@
 # GATE-LEVEL SIMULATION
-# The full block is synthesized with the RAM wrapper kept as a black box, so
-# the arrays run as the wrapper's behavioural model, because the platform's
-# RAM macros come without simulation models. The testbench then runs on the
-# netlist from unknown values with the kit's cell models and no timing.
-GL_TOP        = ajk_top
-GL_DIR        = $(BUILD)/gl
-GL_TEST      ?= decode_gross
-GL_SEED      ?= 2101
-GL_MODEL_DIR  = $(ASAP7_DIR)/verilog/stdcell
-GL_RVT_MODELS = $(wildcard $(GL_MODEL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)
+# Each block is synthesized with the RAM wrapper kept as a black box, so the
+# arrays run as the wrapper's behavioural model, because the platform's RAM
+# macros come without simulation models. The block's own testbench then runs
+# on the netlist from unknown values with the kit's cell models and no timing.
+# Its port checker fails the run when a control output is unknown in any cycle
+# after reset ends.
+GL_TOPS       ?= ajk_top ajk_osd_top
+GL_DIR         = $(BUILD)/gl
+GL_MODEL_DIR   = $(ASAP7_DIR)/verilog/stdcell
+GL_RVT_MODELS  = $(wildcard $(GL_MODEL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)
 
-.PHONY: gl gl-synth gl-sim
+# decoder
+GL_TEST_ajk_top      ?= decode_gross
+GL_SEED_ajk_top      ?= $(DV_SEED_$(GL_TEST_ajk_top).base)
+GL_TB_ajk_top         = -f $(DV_TB_F) $(DV_MODEL_C) --top tb
+GL_PARAMS_ajk_top     = parameter integer LANES = 121, parameter integer CLUSTER_ENABLE = 1, \
+                        parameter integer SOFT_OUTPUT_ENABLE = 1, parameter integer CLU_ENGINES = 3
 
+# post-processor
+GL_TEST_ajk_osd_top  ?= decode_cases
+GL_SEED_ajk_osd_top  ?= $(OSD_SEED_$(GL_TEST_ajk_osd_top).base)
+GL_TB_ajk_osd_top     = -f $(OSD_TB_F) $(OSD_MODEL_C) --top tb_osd
+GL_PARAMS_ajk_osd_top = parameter integer MAX_ROWS = 144, parameter integer MAX_COLS = 288, \
+                        parameter integer MAX_SINGLES = 128, parameter integer MAX_LAMBDA = 16
+
+.PHONY: gl
+
+# Every block is tried, and the target fails afterwards if any one failed.
 gl:
-	$(MAKE) --no-print-directory gl-synth
-	$(MAKE) --no-print-directory gl-sim
+	@failed=""; for top in $(GL_TOPS); do \
+	  $(MAKE) --no-print-directory gl-synth-$$top && $(MAKE) --no-print-directory gl-sim-$$top || \
+	    failed="$$failed $$top"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "gl: failed on$$failed"; exit 1; fi; \
+	echo "gl: passed on $(GL_TOPS)"
 
-gl-synth:
-	$(MAKE) --no-print-directory synth SYNTH_TOP=$(GL_TOP) SYNTH_DIR=$(GL_DIR)/synth \
-	  SYNTH_BLACKBOX=ajk_ram_sp
+gl-synth-%:
+	@mkdir -p $(GL_DIR)/$*
+	@$(TIMED) $(GL_DIR)/$*/synth.time $(MAKE) --no-print-directory synth SYNTH_TOP=$* \
+	  SYNTH_DIR=$(GL_DIR)/$*/synth SYNTH_BLACKBOX=ajk_ram_sp
+	@echo "gl: synthesis of $* in $(call cpu_seconds,$(GL_DIR)/$*/synth.time)"
 
 # The kit ships models of its regular cells only. The low and super-low
 # threshold copies are the same logic under other names, so they are made by
 # renaming the cells. Their table primitives are shared, and the include
-# guards of the models keep them defined once. The
-# testbench sets the top's parameters, which the netlist lacks, so its
-# module header gets them back with the values it was built for.
-gl-sim:
-	@test -f $(GL_DIR)/synth/$(GL_TOP).v || { echo "gl: no netlist"; exit 1; }
+# guards of the models keep them defined once. The testbench sets the top's
+# parameters, which the netlist lacks, so its module header gets them back
+# with the values it was built for.
+gl-sim-%:
+	@test -f $(GL_DIR)/$*/synth/$*.v || { echo "gl: no netlist of $*"; exit 1; }
 	@test -n "$(GL_RVT_MODELS)" || { echo "gl: no cell models in $(GL_MODEL_DIR)"; exit 1; }
-	@mkdir -p $(GL_DIR)/cells
-	@cp $(GL_RVT_MODELS) $(GL_DIR)/cells/
+	@test -n "$(GL_TEST_$*)" && test -n "$(GL_SEED_$*)" && test -n "$(GL_PARAMS_$*)" || \
+	  { echo "gl: no test, seed or parameters for $*"; exit 1; }
+	@rm -rf $(GL_DIR)/$*/cells
+	@mkdir -p $(GL_DIR)/$*/cells
+	@cp $(GL_RVT_MODELS) $(GL_DIR)/$*/cells/
 	@for vt in L SL; do for model in $(GL_RVT_MODELS); do \
 	  sed -e "s/_75t_R\b/_75t_$$vt/g" $$model \
-	    > $(GL_DIR)/cells/$$vt.$$(basename $$model); \
+	    > $(GL_DIR)/$*/cells/$$vt.$$(basename $$model); \
 	done; done
-	@sed -e '0,/^module $(GL_TOP) *(/s//module $(GL_TOP) #(parameter integer LANES = 121, parameter integer CLUSTER_ENABLE = 1, parameter integer SOFT_OUTPUT_ENABLE = 1, parameter integer CLU_ENGINES = 3) (/' \
-	  $(GL_DIR)/synth/$(GL_TOP).v > $(GL_DIR)/$(GL_TOP).v
-	@grep -q '^module $(GL_TOP) #(parameter integer LANES' $(GL_DIR)/$(GL_TOP).v || \
-	  { echo "gl: module header of $(GL_TOP) not found in the netlist"; exit 1; }
-	@echo "gl: $(GL_TEST) on the netlist, log in $(GL_DIR)/$(GL_TEST).log"
-	@set -o pipefail; $(SIM) -nospecify $(GL_DIR)/$(GL_TOP).v rtl/ajk_ram_sp.v $(GL_DIR)/cells/*.v \
-	  -f $(DV_TB_F) $(DV_MODEL_C) -Idv/model --top tb --seed $(GL_SEED) +TEST=$(GL_TEST) \
-	  > $(GL_DIR)/$(GL_TEST).log 2>&1; status=$$?; tail -n 5 $(GL_DIR)/$(GL_TEST).log; \
-	  if [ $$status -eq 0 ] && grep -q "^TEST PASSED $(GL_TEST)$$" $(GL_DIR)/$(GL_TEST).log; \
-	  then echo "gl: $(GL_TEST) passed on the netlist"; else echo "gl: $(GL_TEST) failed on the netlist"; exit 1; fi
+	@sed -e '0,/^module $* *(/s//module $* #($(strip $(GL_PARAMS_$*))) (/' \
+	  $(GL_DIR)/$*/synth/$*.v > $(GL_DIR)/$*/$*.v
+	@grep -q '^module $* #(parameter integer' $(GL_DIR)/$*/$*.v || \
+	  { echo "gl: module header of $* not found in the netlist"; exit 1; }
+	@echo "gl: $(GL_TEST_$*) on the netlist of $* from unknown values, log in $(GL_DIR)/$*/$(GL_TEST_$*).log"
+	@set -o pipefail; $(TIMED) $(GL_DIR)/$*/sim.time \
+	  $(SIM) -nospecify $(GL_DIR)/$*/$*.v rtl/ajk_ram_sp.v $(GL_DIR)/$*/cells/*.v \
+	  $(GL_TB_$*) -Idv/model --seed $(GL_SEED_$*) +TEST=$(GL_TEST_$*) \
+	  > $(GL_DIR)/$*/$(GL_TEST_$*).log 2>&1; status=$$?; tail -n 5 $(GL_DIR)/$*/$(GL_TEST_$*).log; \
+	  if [ $$status -eq 0 ] && grep -q "^TEST PASSED $(GL_TEST_$*)$$" $(GL_DIR)/$*/$(GL_TEST_$*).log; \
+	  then echo "gl: $(GL_TEST_$*) passed on the netlist of $* in $(call cpu_seconds,$(GL_DIR)/$*/sim.time)"; \
+	  else echo "gl: $(GL_TEST_$*) failed on the netlist of $*"; exit 1; fi
