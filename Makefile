@@ -79,6 +79,7 @@ include dv/unit/osd_elim/osd_elim.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
 include dv/osd/osd.mk
+include dv/osd/osd_accuracy.mk
 include dv/osd/chain/chain.mk
 include dv/formal/formal.mk
 include tools/synth.mk
