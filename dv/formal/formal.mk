@@ -19,7 +19,10 @@ FORMAL_TASKS   := host_input/prove host_input/cover \
                   osd_elim/prove osd_elim/cover \
                   osd_pair/order osd_pair/order_bmc osd_pair/progress osd_pair/cover \
                   osd_pair/cover_small
-FORMAL_TIMEOUT ?= 600
+# Every process of a task may use FORMAL_CPU_LIMIT seconds of CPU. The wall-clock limit only
+# catches a hang, because a loaded machine stretched tasks of 60 to 130 CPU seconds past 600 s.
+FORMAL_CPU_LIMIT ?= 600
+FORMAL_TIMEOUT   ?= 3600
 # the peak memory of each task goes on its time line too, for the summary
 FORMAL_TIMED    = /usr/bin/time -f '%U %S %e %M' -o
 
@@ -34,7 +37,7 @@ formal:
 	@python3 $(FORMAL_DIR)/formal_summary.py $(FORMAL_BUILD) $(subst /,.,$(FORMAL_TASKS))
 
 $(FORMAL_BUILD)/%.done:
-	@cd $(FORMAL_DIR) && $(FORMAL_TIMED) $(FORMAL_BUILD)/$*.time timeout $(FORMAL_TIMEOUT) \
+	@cd $(FORMAL_DIR) && ulimit -t $(FORMAL_CPU_LIMIT) && $(FORMAL_TIMED) $(FORMAL_BUILD)/$*.time timeout $(FORMAL_TIMEOUT) \
 	  sby -f $(word 1,$(subst ., ,$*)).sby -d $(FORMAL_BUILD)/$* $(word 2,$(subst ., ,$*)) \
 	  > $(FORMAL_BUILD)/$*.log 2>&1; \
 	  echo "$$?" > $@; echo "$* finished ($$(cat $@)) in $(call cpu_seconds,$(FORMAL_BUILD)/$*.time)"

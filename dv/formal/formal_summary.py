@@ -80,6 +80,12 @@ def log_tail(task):
     return "no log"
 
 
+def killed(task):
+    # a process that sby saw end on a signal, such as the CPU limit's SIGXCPU or SIGKILL
+    found = re.findall(r"\] ([\w.]+): finished \(returncode=-(\d+)\)", read_text(build / (task + ".log")))
+    return ", ".join("%s ended on signal %s" % pair for pair in found)
+
+
 def names(listed, wanted):
     chosen = [name for name, outcome in listed if outcome in wanted]
     text = ", ".join(chosen[:NAMES_SHOWN])
@@ -127,6 +133,9 @@ for task in tasks:
         culprit = "every property passed, the task did not"
     else:
         culprit = "no property results"
+    signals = killed(task)
+    if signals:
+        culprit += "; " + signals
     failures.append("formal FAILED %s: status %s, exit %s, %s, %s; log: %s" %
                     (task, status, exit_code(task), resources(task), culprit, log_tail(task)))
 
