@@ -214,6 +214,10 @@ package ajk_osd_tb_pkg;
         ajk_osd_test_spec_record_commit test = new(env);
         return test;
       end
+      "spec_disabled_record_busy": begin
+        ajk_osd_test_spec_disabled_record_busy test = new(env);
+        return test;
+      end
 `ifdef AJK_OSD_ACCURACY
       "accuracy": begin
         ajk_osd_test_accuracy test = new(env);
