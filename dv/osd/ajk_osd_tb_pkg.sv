@@ -218,6 +218,10 @@ package ajk_osd_tb_pkg;
         ajk_osd_test_spec_disabled_record_busy test = new(env);
         return test;
       end
+      "spec_banks_busy": begin
+        ajk_osd_test_spec_banks_busy test = new(env);
+        return test;
+      end
 `ifdef AJK_OSD_ACCURACY
       "accuracy": begin
         ajk_osd_test_accuracy test = new(env);
