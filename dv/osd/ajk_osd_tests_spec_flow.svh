@@ -242,56 +242,61 @@ class ajk_osd_test_spec_disabled_record_busy extends ajk_osd_spec_flow_test;
   endtask
 endclass
 
-// Both order banks are free again once their jobs have entered the elimination chain, so with a
-// job held in the core by a full result path two lone records are taken and a third waits.
-// Their packets follow, and every job decodes once the results move.
+// Both order banks are free again once their jobs have entered the elimination chain or been
+// bypassed, so with a job held in the core by a full result path two lone records are taken
+// and a third waits. Their packets follow, and every job runs once the results move. Round 0
+// eliminates with FORCE set, round 1 bypasses every job.
 class ajk_osd_test_spec_banks_busy extends ajk_osd_spec_flow_test;
   function new(ajk_osd_env env);
     super.new("spec_banks_busy", env);
   endfunction
 
   virtual task body();
-    ajk_osd_config cfg = full_search(max_code("banks_busy_code"));
-    ajk_osd_packet synds[$];
-    ajk_osd_packet softs[$];
-    ajk_osd_packet late_synds[$];
-    ajk_osd_packet late_softs[$];
-    bit [31:0] status;
-    env.program_ok(cfg);
-    start_round();
+    for (int round = 0; round < 2; round++) begin
+      bit forced = (round == 0);
+      int flip_pct = forced ? 5 : 0;
+      ajk_osd_config cfg = full_search(max_code("banks_busy_code"), forced);
+      ajk_osd_packet synds[$];
+      ajk_osd_packet softs[$];
+      ajk_osd_packet late_synds[$];
+      ajk_osd_packet late_softs[$];
+      bit [31:0] status;
+      string when = forced ? "with eliminating jobs" : "with bypassed jobs";
+      env.program_ok(cfg);
+      start_round();
 
-    env.res_mon.hold = 1;
-    for (int n = 0; n < 3; n++) add_random_job(cfg, 40_000, synds, softs);
-    env.send_streams(synds, softs);
-    env.wait_cycles((env.max_rows >= 72) ? 4_000 : 1_500);
-    env.read_status(status);
-    if (!status[AJK_OSD_STAT_BUSY]) fail($sformatf("STATUS 0x%08x, the core holds no job", status));
+      env.res_mon.hold = 1;
+      for (int n = 0; n < 3; n++) add_random_job(cfg, 40_000, synds, softs, flip_pct);
+      env.send_streams(synds, softs);
+      env.wait_cycles((env.max_rows >= 72) ? 4_000 : 1_500);
+      env.read_status(status);
+      if (!status[AJK_OSD_STAT_BUSY])
+        fail($sformatf("%s: STATUS 0x%08x, the core holds no job", when, status));
 
-    for (int n = 0; n < 3; n++) begin
-      add_random_job(cfg, 40_000, late_synds, late_softs);
-      late_softs[n].after = null;
-    end
-    env.send_packet(late_softs[0]);
-    for (int n = 0; n < 300 && !late_softs[1].taken; n++) begin
-      if (n == 0) begin
-        fork
-          env.send_packet(late_softs[1]);
-        join_none
+      for (int n = 0; n < 3; n++) begin
+        add_random_job(cfg, 40_000, late_synds, late_softs, flip_pct);
+        late_softs[n].after = null;
       end
-      env.wait_cycles(1);
-    end
-    if (!late_softs[1].taken) fail("a second record was refused with both banks free");
-    fork
-      env.send_packet(late_softs[2]);
-    join_none
-    env.wait_cycles(300);
-    if (late_softs[2].first_beat_cycle != 0) fail("a third record was taken with both banks full");
+      env.send_packet(late_softs[0]);
+      fork
+        env.send_packet(late_softs[1]);
+      join_none
+      for (int n = 0; n < 300 && !late_softs[1].taken; n++) env.wait_cycles(1);
+      if (!late_softs[1].taken) fail($sformatf("%s: a second record was refused", when));
+      fork
+        env.send_packet(late_softs[2]);
+      join_none
+      env.wait_cycles(300);
+      if (late_softs[2].first_beat_cycle != 0)
+        fail($sformatf("%s: a third record was taken with both banks full", when));
 
-    env.send_streams(late_synds, '{});
-    env.res_mon.hold = 0;
-    env.wait_drained();
-    foreach (synds[n]) want(AJK_OSD_JOB_OK, synds[n].tag, synds[n]);
-    foreach (late_synds[n]) want(AJK_OSD_JOB_OK, late_synds[n].tag, late_synds[n]);
-    check_round("with two records taken behind a busy core");
+      env.send_streams(late_synds, '{});
+      env.res_mon.hold = 0;
+      env.wait_drained();
+      foreach (synds[n]) want(AJK_OSD_JOB_OK, synds[n].tag, synds[n]);
+      foreach (late_synds[n]) want(AJK_OSD_JOB_OK, late_synds[n].tag, late_synds[n]);
+      check_round(when);
+      if (!forced && env.sb.bypass_results < 6) fail($sformatf("%s: not every job was bypassed", when));
+    end
   endtask
 endclass
