@@ -260,6 +260,7 @@ class ajk_osd_test_spec_banks_busy extends ajk_osd_spec_flow_test;
       ajk_osd_packet softs[$];
       ajk_osd_packet late_synds[$];
       ajk_osd_packet late_softs[$];
+      ajk_osd_packet none[$];
       bit [31:0] status;
       string when = forced ? "with eliminating jobs" : "with bypassed jobs";
       env.program_ok(cfg);
@@ -290,7 +291,7 @@ class ajk_osd_test_spec_banks_busy extends ajk_osd_spec_flow_test;
       if (late_softs[2].first_beat_cycle != 0)
         fail($sformatf("%s: a third record was taken with both banks full", when));
 
-      env.send_streams(late_synds, '{});
+      env.send_streams(late_synds, none);
       env.res_mon.hold = 0;
       env.wait_drained();
       foreach (synds[n]) want(AJK_OSD_JOB_OK, synds[n].tag, synds[n]);
