@@ -213,6 +213,13 @@ class ajk_osd_test_accuracy extends ajk_osd_test;
         broken += !decoder_failed[n] && osd_failed;
         unsolved += !got[0][AJK_OSD_RES_SOLVED];
       end
+
+      // A run cut short still leaves its counts of the trials done.
+      if ((first + jobs) % 1_000 == 0 && first + jobs < trials)
+        $display(
+            "OSD_ACCURACY_PARTIAL %s p %.4f prior %0d K %0d lambda %0d feed %s trials %0d decoder %0d plain %0d osd %0d rescued %0d broken %0d unsolved %0d differ %0d",
+            case_name, p, osd_accuracy_prior(), singles, lambda, feed, first + jobs, count_decoder,
+            count_plain, count_osd, rescued, broken, unsolved, differ);
     end
 
     // RESULT
