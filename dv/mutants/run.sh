@@ -1,14 +1,19 @@
 #!/usr/bin/env bash
 # Applies each row of mutants.tsv to its own copy of the RTL and runs the row's test on it.
+# Every row is a deliberate test bug. It is applied to a copy under the run folder, and never to
+# rtl/ or to a build option of the design.
 # Usage: run.sh [ID ...]   (every row when no ID is given)
 #        run.sh --prove ID   (only the equivalence proof of one row)
 #
-# The test column names a test of dv/tests/tests.list, run on its seed from the list in the
-# default build, or in the build named after a colon (decode_gross:no_cluster). A post-processor
-# build (osd, osd_small) names a test of dv/osd/tests.list instead. verdicts.tsv
-# gives every survivor its verdict and reason. An "equivalent" row has its proof run here by
-# eqy, from the configuration in its proof column (eqy/ID.eqy), and passes only when eqy proves
-# every partition. At most two rows may be "waived". An "open" row has neither a test, a proof
+# The test column names a test of dv/tests/tests.list, run in the default build, or in the
+# build named after a colon (decode_gross:no_cluster), on the test's first seed listed for that
+# build, or on the seed named after a dot (decode_gross.alt). A post-processor build (osd,
+# osd_small) names a test of dv/osd/tests.list instead. A killed row names the run of the list
+# that kills it for the least CPU time found by cheapest.py (cheapest.tsv), and a survivor a
+# short run that reaches its line. verdicts.tsv gives every survivor its verdict and reason.
+# An "equivalent" row has its proof run here by eqy, from the configuration in its proof column
+# (eqy/ID.eqy), and passes only when eqy proves every partition. At most two of the decoder's
+# rows and two of the post-processor's may be "waived". An "open" row has neither a test, a proof
 # nor a waiver; it is reported with its reason as a known issue and listed in the README, and
 # does not fail the run. A survivor with any other verdict, or none, fails the run.
 # A "control" row is a killed row whose proof is run too and must find a partition that is not
@@ -22,7 +27,10 @@ work=${MUTANTS_DIR:-$root/build/mutants}
 jobs=${MUTANTS_JOBS:-$(nproc)}
 export MUTANTS_TIMEOUT=${MUTANTS_TIMEOUT:-300}
 export MUTANTS_PROOF_TIMEOUT=${MUTANTS_PROOF_TIMEOUT:-1800}
+# partitions proved side by side in one proof
+export MUTANTS_PROOF_JOBS=${MUTANTS_PROOF_JOBS:-2}
 export MUTANTS_ROOT=$root
+# at most two waivers in each block's rows, the decoder's (to M48) and the post-processor's
 waiver_limit=2
 
 # ONE SIMULATION in a folder that holds an RTL copy, through the top-level test target
@@ -45,7 +53,7 @@ export -f simulate
 # original RTL from gold/ and the row's copy from gate/
 prove() {
     local dir=$1 config=$2 status=0
-    rm -rf "$dir/proof"
+    rm -rf "$dir/proof" "$dir/proof.time"
     mkdir -p "$dir/proof"
     ln -s "$MUTANTS_ROOT" "$dir/proof/gold"
     ln -s .. "$dir/proof/gate"
@@ -54,8 +62,9 @@ prove() {
         status=2
     else
         # abc can hang under a long temporary path
-        (cd "$dir/proof" && TMPDIR=/tmp timeout "$MUTANTS_PROOF_TIMEOUT" \
-            eqy -f -d work "$MUTANTS_ROOT/dv/mutants/$config") > "$dir/proof.log" 2>&1 || status=$?
+        (cd "$dir/proof" && TMPDIR=/tmp /usr/bin/time -f '%U %S %e' -o ../proof.time \
+            timeout "$MUTANTS_PROOF_TIMEOUT" eqy -f -j "$MUTANTS_PROOF_JOBS" -d work \
+            "$MUTANTS_ROOT/dv/mutants/$config") > "$dir/proof.log" 2>&1 || status=$?
     fi
     echo "$status" > "$dir/proof.status"
 }
@@ -79,18 +88,19 @@ prepare() {
     ln -s "$root/Makefile" "$dir/Makefile"
 }
 
-# The first seed of the test in the list whose builds include the build, or its seed name when
-# a third argument is given. "all" names the three shipped builds only, or both post-processor
-# builds in its own list.
+# The seed of the test in the list whose builds include the build, the first one or the one of
+# the seed name given fourth, or its seed name when the third argument is "name". "all" names
+# the three shipped builds only, or both post-processor builds in its own list.
 list_seed() {
     local list=$root/dv/tests/tests.list all=",default,no_cluster,no_soft," column=3
     if [[ $2 == osd || $2 == osd_small ]]; then
         list=$root/dv/osd/tests.list
         all=",osd,osd_small,"
     fi
-    [[ -n ${3:-} ]] && column=2
-    awk -v test="$1" -v build="$2" -v all="$all" -v column="$column" '
-        $1 == test && (($4 == "all" && index(all, "," build ",")) ||
+    [[ ${3:-} == name ]] && column=2
+    awk -v test="$1" -v build="$2" -v all="$all" -v column="$column" -v seedname="${4:-}" '
+        $1 == test && (seedname == "" || $2 == seedname) &&
+        (($4 == "all" && index(all, "," build ",")) ||
                        index("," $4 ",", "," build ",")) { print $column; exit }
     ' "$list"
 }
@@ -105,10 +115,10 @@ baseline_folder() {
 }
 
 baseline_done() {
-    local test=$1 build=$2 folder
+    local test=$1 build=$2 seedname=$3 folder
     folder=$(baseline_folder "$build")
     [[ -n $folder ]] || return 1
-    [[ $(cat "$folder/$build/$test.$(list_seed "$test" "$build" name).status" 2>/dev/null) == pass ]]
+    [[ $(cat "$folder/$build/$test.$seedname.status" 2>/dev/null) == pass ]]
 }
 
 # Replaces the line when it still reads the old text, or the one line elsewhere in the file
@@ -144,7 +154,7 @@ fi
 # ROWS
 [[ -f $verdicts ]] || { echo "missing $verdicts"; exit 1; }
 declare -a ids=()
-declare -A row_file row_line row_test row_build row_seed row_applied
+declare -A row_file row_line row_test row_build row_seed row_seedname row_applied
 while IFS=$'\t' read -r id file number old new test; do
     [[ $id == id ]] && continue
     if (( $# > 0 )) && [[ " $* " != *" $id "* ]]; then continue; fi
@@ -154,7 +164,13 @@ while IFS=$'\t' read -r id file number old new test; do
     row_test[$id]=${test%%:*}
     row_build[$id]=default
     [[ $test == *:* ]] && row_build[$id]=${test#*:}
-    row_seed[$id]=$(list_seed "${row_test[$id]}" "${row_build[$id]}")
+    row_seedname[$id]=
+    if [[ ${row_test[$id]} == *.* ]]; then
+        row_seedname[$id]=${row_test[$id]#*.}
+        row_test[$id]=${row_test[$id]%%.*}
+    fi
+    row_seed[$id]=$(list_seed "${row_test[$id]}" "${row_build[$id]}" seed "${row_seedname[$id]}")
+    row_seedname[$id]=$(list_seed "${row_test[$id]}" "${row_build[$id]}" name "${row_seedname[$id]}")
     prepare "$work/$id"
     row_applied[$id]=$(MUTANT_OLD=$old MUTANT_NEW=$new apply "$work/$id/$file" "$number")
 done < "$table"
@@ -169,7 +185,7 @@ fi
 # BASELINES: every test and build on the unchanged RTL
 declare -A baselines=()
 for id in "${ids[@]}"; do
-    [[ -n ${row_seed[$id]} ]] && baselines["${row_test[$id]}.${row_build[$id]}"]=1
+    [[ -n ${row_seed[$id]} ]] && baselines["${row_test[$id]}.${row_seedname[$id]}.${row_build[$id]}"]=1
 done
 
 start=$(date +%s)
@@ -181,17 +197,18 @@ start=$(date +%s)
     done
     for key in "${!baselines[@]}"; do
         test=${key%%.*}
-        build=${key#*.}
-        if baseline_done "$test" "$build"; then
+        seedname=${key#*.}
+        seedname=${seedname%.*}
+        build=${key##*.}
+        if baseline_done "$test" "$build" "$seedname"; then
             rm -rf "$work/base.$key"
             mkdir -p "$work/base.$key"
-            cp "$(baseline_folder "$build")/$build/$test.$(list_seed "$test" "$build" name).log" \
-                "$work/base.$key/sim.log"
+            cp "$(baseline_folder "$build")/$build/$test.$seedname.log" "$work/base.$key/sim.log"
             echo 0 > "$work/base.$key/sim.status"
             continue
         fi
         prepare "$work/base.$key"
-        echo "simulate $work/base.$key $test $(list_seed "$test" "$build") $build"
+        echo "simulate $work/base.$key $test $(list_seed "$test" "$build" seed "$seedname") $build"
     done
     for id in "${ids[@]}"; do
         [[ -n ${row_applied[$id]} && -n ${row_seed[$id]} ]] || continue
@@ -226,13 +243,18 @@ proof_result() {
     fi
 }
 
+# CPU seconds of a run folder's simulation and of its proof
+cpu_seconds() {
+    tail -q -n 1 "$@" 2>/dev/null | awk '{ cpu += $1 + $2 } END { printf "%.1f", cpu }'
+}
+
 passed=0
 failed=0
-waived=0
 known=0
+declare -A waived=([decoder]=0 [post-processor]=0)
 for id in "${ids[@]}"; do
     where="${row_file[$id]}:${row_line[$id]}"
-    key="${row_test[$id]}.${row_build[$id]}"
+    key="${row_test[$id]}.${row_seedname[$id]}.${row_build[$id]}"
     if [[ -z ${row_seed[$id]} ]]; then
         result="test ${row_test[$id]} not listed for build ${row_build[$id]}"
     elif [[ -z ${row_applied[$id]} ]]; then
@@ -269,9 +291,12 @@ for id in "${ids[@]}"; do
                 fi
                 ;;
             waived)
-                waived=$((waived + 1))
+                block=decoder
+                [[ ${row_build[$id]} == osd* ]] && block=post-processor
+                waived[$block]=$((waived[$block] + 1))
                 if [[ -z $reason || $reason == - ]]; then result="survived, waived without a reason"
-                elif (( waived > waiver_limit )); then result="survived, waived past the limit of $waiver_limit"
+                elif (( waived[$block] > waiver_limit )); then
+                    result="survived, waived past the limit of $waiver_limit for the $block"
                 else
                     result="waived: $reason"
                     ok=1
@@ -290,11 +315,14 @@ for id in "${ids[@]}"; do
         esac
     fi
     if (( ok == 1 )); then passed=$((passed + 1)); elif (( ok == 0 )); then failed=$((failed + 1)); fi
-    printf '%s %s %s\n' "$id" "$where" "$result"
+    spent="${row_test[$id]}.${row_seedname[$id]}:${row_build[$id]} $(cpu_seconds "$work/$id/sim.time") s CPU"
+    [[ -f $work/$id/proof.time ]] && spent="$spent, proof $(cpu_seconds "$work/$id/proof.time") s CPU"
+    printf '%s %s %s (%s)\n' "$id" "$where" "$result" "$spent"
 done
-cpu=$(find "$work" -maxdepth 2 -name sim.time -exec tail -q -n 1 {} + | awk '{ cpu += $1 + $2 } END { printf "%.1f", cpu / 60 }')
-echo "run time $(( $(date +%s) - start )) s on $jobs jobs, simulations $cpu CPU minutes"
-echo "$waived of $waiver_limit waivers used"
+sims=$(find "$work" -maxdepth 2 -name sim.time -exec tail -q -n 1 {} + | awk '{ cpu += $1 + $2 } END { printf "%.1f", cpu / 60 }')
+proofs=$(find "$work" -maxdepth 2 -name proof.time -exec tail -q -n 1 {} + | awk '{ cpu += $1 + $2 } END { printf "%.1f", cpu / 60 }')
+echo "run time $(( $(date +%s) - start )) s on $jobs jobs, simulations $sims and proofs $proofs CPU minutes"
+echo "waivers used: ${waived[decoder]} of $waiver_limit in the decoder's rows, ${waived[post-processor]} of $waiver_limit in the post-processor's"
 echo "$known known survivors"
 echo "$passed passed, $failed failed"
 (( failed == 0 ))
