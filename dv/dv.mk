@@ -58,8 +58,8 @@ $(DV_TEST_DIR)/%.status:
 # CI runs a long random row on its fixed seed with fewer jobs than its full length, given here
 # as the row's plusargs. make soak runs every test named here at its full length, on every build
 # its rows name. A make call with DV_FULL_LENGTH=1 runs every test at its full length.
-DV_CI_LENGTH_soak       := +SOAK_JOBS=100
-DV_CI_LENGTH_soak_reset := +SOAK_JOBS=100
+DV_CI_LENGTH_soak       := +SOAK_JOBS=500
+DV_CI_LENGTH_soak_reset := +SOAK_JOBS=300
 DV_FULL_LENGTH ?=
 dv_length = $(if $(DV_FULL_LENGTH),,$(DV_CI_LENGTH_$(1)))
 DV_SHORTENED := $(patsubst DV_CI_LENGTH_%,%,$(filter DV_CI_LENGTH_%,$(.VARIABLES)))
