@@ -369,27 +369,20 @@ widest pass and ``ID.CLU_ENGINES``.
 build           row (seed name)                        logic it reaches there
 ==============  =====================================  ==============================================
 ``no_cluster``  ``reg_access`` (base)                  register image without the cluster registers
-\               ``commit_rules`` (base)                commit without the cluster rules
+\               ``commit_rules`` (base)                commit without the cluster rules, with types
+                                                       written and ignored
 \               ``decode_random_codes`` (third)        one-plane memory and the variable unit without
                                                        the merge, random lifts, both schedules
-\               ``layered_plain_9x9`` (base)           layered walk of a one-word fold (finding 1.11)
-\               ``random_cluster_codes`` (base)        cluster types written, ignored and decoded as
-                                                       plain codes
 \               ``latency`` (base)                     latency of the plain build against its target
-\               ``soak_reset`` (shipped)               all of the above at random, with resets
 ``no_soft``     ``reg_access`` (base)                  ``ID.SOFT`` at 0
 \               ``output_backpressure`` (base)         results held in buffers without a soft half
-\               ``drained_status`` (base)              ``STATUS.DRAINED`` from the result stream alone
-\               ``abort_result_waiting`` (base)        abort with a result waiting in those buffers
+\               ``drained_status`` (base)              ``STATUS.DRAINED`` from the result stream alone,
+                                                       and after reset
 \               ``packet_errors`` (base)               empty results packed without soft fields
-\               ``reset_traffic`` (base)               reset with results held
 \               ``latency`` (base)                     latency without the soft fields against its
                                                        target
-\               ``soak_reset`` (shipped)               all of the above at random, with resets
 ``engines1``    ``commit_rules`` (engines)             ``STORAGE`` of engine 0 alone
 \               ``cluster_sixteen_types`` (base)       sixteen passes of one type, the longest walk
-\               ``random_cluster_codes`` (engines)     random codes of both schedules, every type a
-                                                       pass
 ``engines2``    ``commit_rules`` (engines)             engine 1 as the last engine, filled to its
                                                        eight passes
 ``engines4``    ``latency_four_types`` (base)          one pass of four types, the README's figure
@@ -397,28 +390,28 @@ build           row (seed name)                        logic it reaches there
 \               ``commit_rules`` (engines)             ``STORAGE`` of engine 3
 \               ``reg_access`` (engines)               ``ID.CLU_ENGINES`` at 4, its one value with the
                                                        top bit set
-\               ``soak_reset`` (engines)               random codes of up to sixteen types in passes
-                                                       of four, with resets
 ==============  =====================================  ==============================================
 
-Nothing else runs in an engine build. A code whose passes change with the
-engine count walks them with the same logic as in the default build, where
-the cluster rows check it against the model, and the model self-test
-decodes every cluster case with one to four engines. The abort, reset and
-review rows reach the same logic in every engine build. ``commit_rules``
-does not run in ``no_soft``, whose commit is the default build's.
+Nothing else runs in these builds. The random rows (``random_cluster_codes``,
+``stress``, ``soak_reset``) and the abort and reset rows reach no logic there
+that the rows above leave out, so they run in the ``default`` build alone,
+where their mixes of that logic are checked. A code whose passes change with
+the engine count walks them with the same logic as in the default build,
+where the cluster rows check it against the model, and the model self-test
+decodes every cluster case with one to four engines. ``commit_rules`` does
+not run in ``no_soft``, whose commit is the default build's.
 
 ``throughput`` runs in the ``default`` build alone. The job interval
 follows from the latency of the gross code, which ``latency`` checks in each
 shipped build, and ``throughput`` measured the same intervals in all three
 builds when it ran there.
 
-``soak`` and ``soak_reset`` run 100 jobs each in ``make test``, the mutant
-runs and ``make coverage``, on their fixed seeds. The rows that CI runs
-shorter are the tests with a ``DV_CI_LENGTH_<test>`` in ``dv/dv.mk``, and
-``make soak`` runs each of them at its full length (3,000 jobs for ``soak``
-and 1,000 for ``soak_reset``) in every build its rows name. A release runs
-``make soak``.
+``soak`` runs 500 jobs and ``soak_reset`` 300 in ``make test``, the mutant
+runs and ``make coverage``, on their fixed seeds. Most of their time is
+fixed, so shorter runs would save little. The rows that CI runs shorter are
+the tests with a ``DV_CI_LENGTH_<test>`` in ``dv/dv.mk``, and ``make soak``
+runs each of them at its full length (3,000 jobs for ``soak`` and 1,000 for
+``soak_reset``) in every build its rows name. A release runs ``make soak``.
 
 Coverage run
 ------------
@@ -467,7 +460,7 @@ reach, the latency and accuracy measurements, and ``soak``, for which the
 random rows and ``soak_reset`` stand. ``make test`` runs every row. The two
 smaller builds run the tests that reach what differs in them: the register
 image without cluster types and plain rows only, and the output buffers
-without a soft stream. ``soak_reset`` runs its CI length of 100 jobs here.
+without a soft stream. ``soak_reset`` runs its CI length of 300 jobs here.
 
 The Verilator step of each build runs on one thread, and its C++ compile
 runs as a sub-make that takes the cores of the make call. The builds
