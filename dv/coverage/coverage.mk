@@ -1,6 +1,8 @@
 # Line, branch and functional coverage of the top-level tests, measured with Verilator because
-# the simulator counts none. Every shipped build is compiled and its data merged, so that the
-# branches of the builds without the cluster engine or the soft output are measured too.
+# the simulator counts none. The default build is measured. The builds without the cluster
+# engine or the soft stream are not: their compiles cost about 40 CPU minutes, and together
+# they reached 3 lines of ajk_host_output.v and 1 branch of ajk_host_commit.v that the default
+# build does not elaborate or reach. make test runs their rows.
 
 BUILD ?= build
 JOBS  ?= $(shell nproc)
@@ -24,52 +26,23 @@ COV_SOURCES   := $(shell cat rtl/ajk.f rtl/ajk_checkers.f dv/formal/ajk_formal_c
 
 # BUILDS AND TESTS
 # Coverage is measured on a subset of the rows, chosen so that merged line and branch coverage
-# stay at least 95% and every covergroup bin is hit. The default build runs the rows below,
-# grouped by what they reach. Left out are second seeds and engine seeds of tests that are
-# measured on their first seed, the cluster tests whose codes the pass tests and the random
-# codes already cover, the latency and accuracy measurements, and soak, which the random rows
-# and soak_reset stand for. make test runs every row.
-# The other two builds run the tests that reach what differs in them: plain rows only, the
-# register image without cluster types, and output buffers without a soft stream.
-COV_BUILDS            := default no_cluster no_soft
+# stay at least 95% and every covergroup bin is hit. The subset was taken from the per-run
+# data of a measurement of 50 rows of the default build: it is the cheapest set of rows found
+# that reaches every line, branch and bin that the 50 reached, plus decode_random_codes.third,
+# the one row that draws a code of three block rows. make test runs every row.
+COV_BUILDS            := default
 COV_PARAMS_default    :=
-COV_PARAMS_no_cluster := -GCLUSTER_ENABLE=0
-COV_PARAMS_no_soft    := -GSOFT_OUTPUT_ENABLE=0
 
-# registers and commits
-COV_TESTS_default := reg_access.base commit_rules.base reg_rules_edges.base commit_order.base \
-                     review_commit_then_job.base review_fold2_engines.base
-# lifts and schedules
-COV_TESTS_default += lift_one.base lift_max.base layered_plain_9x9.base layered_lift_max.base \
-                     layered_cross_row.base layered_three_types.base layered_plain_rows_types.base
-# outcomes and saturation
-COV_TESTS_default += zero_syndrome.base rank_deficient.base saturating_priors.base \
-                     cluster_sixteen_saturating.base
-# cluster passes, shared columns, mirrors and weights
-COV_TESTS_default += cluster_idle_engine.base cluster_twelve_types.base cluster_pass_break.base \
-                     cluster_overlapping.base cluster_self_mirror.base cluster_weights.base
-# aborts
-COV_TESTS_default += abort_before_first.base abort_mid_iteration.base abort_in_check.base \
-                     abort_layered.base abort_result_waiting.base abort_next_buffered.base \
-                     abort_wrong_tag.base abort_after_final.base abort_cluster_pass.base \
-                     abort_ignored.base review_abort_fold2.base
-# streams and packets
-COV_TESTS_default += output_backpressure.base reconfig_soft_waiting.base throughput.base \
-                     packet_errors.base packet_lengths.base enable_mid_packet.base \
-                     drained_status.base
-# resets
-COV_TESTS_default += reset_traffic.base reset_aimed.base reset_first_cycle.base \
-                     reset_in_commit.base reset_in_write.base
+# registers, commits and streams
+COV_TESTS_default := reg_access.base reg_rules_edges.base commit_order.base drained_status.base
+# codes, lifts and schedules
+COV_TESTS_default += layered_lift_max.base layered_cross_row.base layered_plain_rows_types.base \
+                     lift_max.base zero_syndrome.base saturating_priors.base cluster_weights.base
+# aborts and resets
+COV_TESTS_default += abort_before_first.base abort_result_waiting.base reset_aimed.base
 # random mixes
 COV_TESTS_default += stress.base random_cluster_codes.base decode_random_codes.base \
-                     soak_reset.base
-
-COV_TESTS_no_cluster := reg_access.base commit_rules.base decode_random_codes.third \
-                        layered_plain_9x9.base abort_in_check.base packet_errors.base \
-                        stress.base
-COV_TESTS_no_soft    := reg_access.base output_backpressure.base reconfig_soft_waiting.base \
-                        abort_result_waiting.base cluster_one_type.base packet_errors.base \
-                        stress.third
+                     decode_random_codes.third
 
 # Seeds of the test list, as COV_SEED_test.seedname
 $(foreach r,$(shell awk 'NF >= 5 && $$1 ~ /^[a-z]/ { print $$1 "." $$2 ":" $$3 }' \
@@ -148,7 +121,8 @@ $(COV_RUN_DIR)/%.status: $$(COV_BUILD)/obj_$$(call cov_build,$$*)/Vtb
 # POST-PROCESSOR
 # The post-processor's testbench is compiled once, at the osd_small sizes, and runs every row of
 # its test list whose builds column names osd_small (or all). Each of those runs takes under a
-# CPU second, so the compile is most of the cost. Left out are the rows of the full build
+# CPU second, so the compile is most of the cost. Its C++ is compiled in 12 files, because most
+# of its 280 small files cost more to start than to compile (195 against 350 CPU seconds). Left out are the rows of the full build
 # alone: the acceptance codes and the latency, interval and bypass timing rows.
 # osd.mk is read after this file, so its names are used in recipes only.
 OSD_COV_OBJ       := $(COV_BUILD)/osd_obj
@@ -167,7 +141,7 @@ $(foreach r,$(OSD_COV_ROWS),$(eval OSD_COV_SEED_$(firstword $(subst :, ,$(r))) :
 
 OSD_COV_VERILATOR = verilator --main --exe --timing --assert --coverage-line --coverage-user \
   -Wno-fatal -Wno-lint -Wno-style -Irtl/include -Idv/model --top-module tb_osd --prefix Vtb_osd \
-  --output-split 30000 --verilate-jobs 1 -CFLAGS -I$(abspath dv/model)
+  --output-split 30000 --output-groups 12 --verilate-jobs 1 -CFLAGS -I$(abspath dv/model)
 
 $(OSD_COV_OBJ)/Vtb_osd: $(OSD_COV_SOURCES)
 	@mkdir -p $(COV_BUILD)
