@@ -190,7 +190,8 @@ endclass
 
 // ENABLE cleared while a complete record waits for its packet and the core holds a job. The
 // record is not compared before the core is free, so more records wait than the FIFO holds
-// packets, and its packet must be taken although ENABLE is 0. The two then form a job.
+// packets, and its packet must be taken although ENABLE is 0. The two then form a job. In the
+// last round no packet follows, and the record is retired once the core is free.
 class ajk_osd_test_spec_disabled_record_busy extends ajk_osd_spec_flow_test;
   function new(ajk_osd_env env);
     super.new("spec_disabled_record_busy", env);
@@ -200,12 +201,13 @@ class ajk_osd_test_spec_disabled_record_busy extends ajk_osd_spec_flow_test;
     ajk_osd_config cfg = full_search(max_code("disabled_busy_code"));
     bit [31:0] status;
     env.program_ok(cfg);
-    for (int round = 0; round < 2; round++) begin
+    for (int round = 0; round < 3; round++) begin
       ajk_osd_packet synds[$];
       ajk_osd_packet softs[$];
       ajk_osd_packet late_synd[$];
       ajk_osd_packet late_soft[$];
-      string when = $sformatf("round %0d", round);
+      bit lone = (round == 2);
+      string when = $sformatf("round %0d%s", round, lone ? ", record alone" : "");
       start_round();
 
       // three jobs behind held results: the third stays in the core
@@ -214,7 +216,8 @@ class ajk_osd_test_spec_disabled_record_busy extends ajk_osd_spec_flow_test;
       env.send_streams(synds, softs);
       env.wait_cycles((env.max_rows >= 72) ? 4_000 : 1_500);
       env.read_status(status);
-      if (!status[AJK_OSD_STAT_BUSY]) fail($sformatf("%s: STATUS 0x%08x, the core holds no job", when, status));
+      if (!status[AJK_OSD_STAT_BUSY])
+        fail($sformatf("%s: STATUS 0x%08x, the core holds no job", when, status));
 
       // the next job's record first, then ENABLE cleared, then its packet
       add_random_job(cfg, 40_000, late_synd, late_soft);
@@ -223,19 +226,26 @@ class ajk_osd_test_spec_disabled_record_busy extends ajk_osd_spec_flow_test;
       env.send_packet(late_soft[0]);
       env.wait_cycles(10);
       env.set_enable(0, 0);
-      fork
-        env.send_packet(late_synd[0]);
-      join_none
-      for (int n = 0; n < 500 && !late_synd[0].taken; n++) env.wait_cycles(1);
-      if (!late_synd[0].taken)
-        fail($sformatf("%s: the packet of a waiting record was refused while ENABLE was 0", when));
-      env.wait_cycles(1);
+      if (!lone) begin
+        fork
+          env.send_packet(late_synd[0]);
+        join_none
+        for (int n = 0; n < 500 && !late_synd[0].taken; n++) env.wait_cycles(1);
+        if (!late_synd[0].taken)
+          fail($sformatf("%s: the packet of a waiting record was refused while ENABLE was 0", when
+               ));
+        env.wait_cycles(1);
+      end else begin
+        env.wait_cycles(200);
+        expect_status_bits(0, 0, 1, $sformatf("%s, with the record waiting", when));
+      end
       env.sb.defer_pairing = 0;
       env.res_mon.hold = 0;
       env.wait_drained();
       env.wait_idle(when);
       foreach (synds[n]) want(AJK_OSD_JOB_OK, synds[n].tag, synds[n]);
-      want(AJK_OSD_JOB_OK, late_synd[0].tag, late_synd[0]);
+      if (lone) want(AJK_OSD_JOB_UNPAIRED_SOFT, late_soft[0].tag);
+      else want(AJK_OSD_JOB_OK, late_synd[0].tag, late_synd[0]);
       check_round(when);
       env.program_ok(cfg);
     end
