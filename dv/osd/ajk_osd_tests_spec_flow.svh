@@ -79,8 +79,9 @@ class ajk_osd_test_spec_same_tag extends ajk_osd_spec_flow_test;
       ajk_rows_t older_s = other_syndrome(cfg, '1, older_values);
       ajk_rows_t newer_s = other_syndrome(cfg, older_s, newer_values);
       ajk_rows_t other_s = other_syndrome(cfg, '1, other_values);
-      ajk_osd_packet older = env.synd_packet(cfg, older_s, tag, (round == 2) ? AJK_JOB_LONG :
-                                             AJK_JOB_OK);
+      ajk_osd_packet older = env.synd_packet(
+          cfg, older_s, tag, (round == 2) ? AJK_JOB_LONG : AJK_JOB_OK
+      );
       ajk_osd_packet newer = env.synd_packet(cfg, newer_s, tag);
       ajk_osd_packet other = env.synd_packet(cfg, other_s, env.new_tag());
       ajk_osd_packet records[$];
@@ -161,10 +162,13 @@ class ajk_osd_test_spec_record_commit extends ajk_osd_spec_flow_test;
       $display("[%0d] %s: CTRL write taken at %0d, answered %0d at %0d", env.cycle(), when,
                taken_cycle, resp, answer_cycle);
       if (early)
-        fail($sformatf("%s: a soft beat was taken while the commit ran (from %0d to %0d)", when,
-                       taken_cycle, answer_cycle));
-      if (resp != (good ? 2'd0 : 2'd2))
-        fail($sformatf("%s: the commit answered %0d", when, resp));
+        fail($sformatf(
+             "%s: a soft beat was taken while the commit ran (from %0d to %0d)",
+             when,
+             taken_cycle,
+             answer_cycle
+             ));
+      if (resp != (good ? 2'd0 : 2'd2)) fail($sformatf("%s: the commit answered %0d", when, resp));
 
       if (good) begin
         env.active = cfg;
@@ -221,7 +225,7 @@ class ajk_osd_test_spec_disabled_record_busy extends ajk_osd_spec_flow_test;
 
       // the next job's record first, then ENABLE cleared, then its packet
       add_random_job(cfg, 40_000, late_synd, late_soft);
-      late_soft[0].after = null;
+      late_soft[0].after   = null;
       env.sb.defer_pairing = 1;
       env.send_packet(late_soft[0]);
       env.wait_cycles(10);
@@ -307,7 +311,8 @@ class ajk_osd_test_spec_banks_busy extends ajk_osd_spec_flow_test;
       foreach (synds[n]) want(AJK_OSD_JOB_OK, synds[n].tag, synds[n]);
       foreach (late_synds[n]) want(AJK_OSD_JOB_OK, late_synds[n].tag, late_synds[n]);
       check_round(when);
-      if (!forced && env.sb.bypass_results < 6) fail($sformatf("%s: not every job was bypassed", when));
+      if (!forced && env.sb.bypass_results < 6)
+        fail($sformatf("%s: not every job was bypassed", when));
     end
   endtask
 endclass

@@ -75,8 +75,8 @@ class ajk_osd_spec_test extends ajk_osd_test;
     add(OFFSET_ROW + 12'(4 * r), CONFIG, 32'h0000_000F, $sformatf("ROW[%0d]", r));
     for (int r = 0; r < 4; r++) begin
       for (int k = 0; k < 8; k++)
-      add(OFFSET_SLOT + 12'(32 * r + 4 * k), CONFIG, 32'h0000_0FF7, $sformatf(
-          "SLOT[%0d][%0d]", r, k));
+      add(OFFSET_SLOT + 12'(32 * r + 4 * k), CONFIG, 32'h0000_0FF7, $sformatf("SLOT[%0d][%0d]", r, k
+          ));
     end
     add(OFFSET_MODE, CONFIG, 32'h0000_0001, "MODE");
     add(OFFSET_SEARCH, CONFIG, 32'h0000_1FFF, "SEARCH");
@@ -148,7 +148,9 @@ class ajk_osd_spec_test extends ajk_osd_test;
     if (resp != want_resp || data != want)
       fail($sformatf(
            "read of %s %s: 0x%08x resp %0d, expected 0x%08x resp %0d",
-           name_of(offset),
+           name_of(
+               offset
+           ),
            when,
            data,
            resp,
@@ -176,7 +178,9 @@ class ajk_osd_spec_test extends ajk_osd_test;
       fail($sformatf(
            "write 0x%08x to %s %s (WSTRB 0x%x): response %0d, expected %0d",
            data,
-           name_of(offset),
+           name_of(
+               offset
+           ),
            when,
            strb,
            resp,
@@ -196,7 +200,7 @@ class ajk_osd_spec_test extends ajk_osd_test;
   task commit_config(ajk_osd_config cfg);
     env.program_ok(cfg);
     expect_image(cfg);
-    want_ctrl = 32'h1;
+    want_ctrl   = 32'h1;
     want_status = status_of(1, 1, 0, 0);
   endtask
 
@@ -243,7 +247,9 @@ class ajk_osd_test_spec_reg_map extends ajk_osd_spec_test;
       if (vif.awready || vif.wready)
         fail($sformatf(
              "write to %s: AWREADY %0d, WREADY %0d with only its %s offered",
-             name_of(offset),
+             name_of(
+                 offset
+             ),
              vif.awready,
              vif.wready,
              first
@@ -256,7 +262,12 @@ class ajk_osd_test_spec_reg_map extends ajk_osd_spec_test;
       waited++;
       if (vif.awready != vif.wready)
         fail($sformatf(
-             "write to %s: AWREADY %0d and WREADY %0d differ", name_of(offset), vif.awready, vif.wready
+             "write to %s: AWREADY %0d and WREADY %0d differ",
+             name_of(
+                 offset
+             ),
+             vif.awready,
+             vif.wready
              ));
     end while (!(vif.awready && vif.wready) && waited < 100);
     vif.awvalid <= 0;
@@ -269,7 +280,8 @@ class ajk_osd_test_spec_reg_map extends ajk_osd_spec_test;
     end while (!vif.bvalid && waited < 300);
     repeat (hold) begin
       @(posedge vif.clk);
-      if (!vif.bvalid) fail($sformatf("write to %s: BVALID dropped before BREADY", name_of(offset)));
+      if (!vif.bvalid)
+        fail($sformatf("write to %s: BVALID dropped before BREADY", name_of(offset)));
     end
     vif.bready <= 1;
     while (!vif.bvalid && waited < 300) begin
@@ -280,7 +292,9 @@ class ajk_osd_test_spec_reg_map extends ajk_osd_spec_test;
     if (!vif.bvalid || int'(vif.bresp) != model_resp || vif.bresp != OKAY)
       fail($sformatf(
            "write to %s with its %s first: BVALID %0d, BRESP %0d, model %0d",
-           name_of(offset),
+           name_of(
+               offset
+           ),
            first,
            vif.bvalid,
            vif.bresp,
@@ -312,11 +326,15 @@ class ajk_osd_test_spec_reg_map extends ajk_osd_spec_test;
     if (!vif.rvalid || vif.rresp != OKAY || vif.rdata != expected(offset))
       fail($sformatf(
            "held read of %s: RVALID %0d, 0x%08x resp %0d, expected 0x%08x",
-           name_of(offset),
+           name_of(
+               offset
+           ),
            vif.rvalid,
            vif.rdata,
            vif.rresp,
-           expected(offset)
+           expected(
+               offset
+           )
            ));
     vif.rready <= 0;
     env.axil.read_lock.put();
@@ -346,15 +364,24 @@ class ajk_osd_test_spec_reg_map extends ajk_osd_spec_test;
     repeat (hold) begin
       @(posedge vif.clk);
       if (vif.awready || vif.wready)
-        fail($sformatf("a write to %s was taken while the response of a write to %s waited",
-                       name_of(second), name_of(first)));
+        fail($sformatf(
+             "a write to %s was taken while the response of a write to %s waited",
+             name_of(
+                 second
+             ),
+             name_of(
+                 first
+             )
+             ));
     end
     vif.bready <= 1;
     @(posedge vif.clk);
     if (!vif.bvalid || vif.bresp != OKAY)
       fail($sformatf("write to %s: BVALID %0d, BRESP %0d", name_of(first), vif.bvalid, vif.bresp));
     waited = 0;
-    while (!(vif.awvalid && vif.awready) && waited++ < 100) begin
+    while (!(vif.awvalid && vif.awready) &&
+    waited++
+    < 100) begin
       if (vif.bvalid && vif.bready) vif.bready <= 0;
       @(posedge vif.clk);
     end
@@ -388,23 +415,39 @@ class ajk_osd_test_spec_reg_map extends ajk_osd_spec_test;
     repeat (hold) begin
       @(posedge vif.clk);
       if (vif.arready)
-        fail($sformatf("a read of %s was taken while the data of a read of %s waited",
-                       name_of(second), name_of(first)));
+        fail($sformatf(
+             "a read of %s was taken while the data of a read of %s waited",
+             name_of(
+                 second
+             ),
+             name_of(
+                 first
+             )
+             ));
     end
     vif.rready <= 1;
     @(posedge vif.clk);
     first_data = vif.rdata;
     if (!vif.rvalid || first_data != expected(first))
-      fail($sformatf("read of %s: 0x%08x, expected 0x%08x", name_of(first), first_data,
-                     expected(first)));
+      fail($sformatf(
+           "read of %s: 0x%08x, expected 0x%08x", name_of(first), first_data, expected(first)));
     waited = 0;
     while (!(vif.arvalid && vif.arready) && waited++ < 100) @(posedge vif.clk);
     vif.arvalid <= 0;
     waited = 0;
     do @(posedge vif.clk); while (!vif.rvalid && ++waited < 300);
     if (vif.rdata != expected(second) || vif.rresp != OKAY)
-      fail($sformatf("read of %s behind another: 0x%08x resp %0d, expected 0x%08x",
-                     name_of(second), vif.rdata, vif.rresp, expected(second)));
+      fail($sformatf(
+           "read of %s behind another: 0x%08x resp %0d, expected 0x%08x",
+           name_of(
+               second
+           ),
+           vif.rdata,
+           vif.rresp,
+           expected(
+               second
+           )
+           ));
     vif.rready <= 0;
     env.axil.read_lock.put();
   endtask
@@ -449,8 +492,8 @@ class ajk_osd_test_spec_reg_map extends ajk_osd_spec_test;
       if (access[n] != CONFIG) continue;
       for (int b = 0; b < 32; b++) begin
         write_expect(offsets[n], 32'h1 << b, OKAY, "with one bit set");
-        read_expect(offsets[n], expected(offsets[n]), OKAY, $sformatf(
-                    "after a write of bit %0d", b));
+        read_expect(offsets[n], expected(offsets[n]), OKAY, $sformatf("after a write of bit %0d", b
+                    ));
       end
       write_expect(offsets[n], 32'hFFFF_FFFF, OKAY, "with every bit set");
       read_expect(offsets[n], writable[n], OKAY, "after a write of every bit");
@@ -483,7 +526,7 @@ class ajk_osd_test_spec_reg_map extends ajk_osd_spec_test;
       end
     end
     for (int strb = 0; strb < 15; strb++)
-    write_expect(12'h3F0, $urandom, SLVERR, "to an offset that maps no register", 1, 4'(strb));
+      write_expect(12'h3F0, $urandom, SLVERR, "to an offset that maps no register", 1, 4'(strb));
     check_map("after writes with partial strobes");
 
     // CTRL BITS OTHER THAN ENABLE AND FLUSH
@@ -762,13 +805,13 @@ class ajk_osd_test_spec_reset_access extends ajk_osd_spec_test;
         if (vif.arvalid && vif.arready) vif.arvalid <= 0;
         if (vif.bvalid && vif.bready) begin
           write_done = 1;
-          if (vif.bresp != OKAY) fail($sformatf("write offered through reset answered %0d", vif.bresp));
+          if (vif.bresp != OKAY)
+            fail($sformatf("write offered through reset answered %0d", vif.bresp));
         end
         if (vif.rvalid && vif.rready) begin
           read_done = 1;
           if (vif.rresp != OKAY || vif.rdata != ID_VALUE)
-            fail($sformatf(
-                 "ID read offered through reset: 0x%08x resp %0d", vif.rdata, vif.rresp));
+            fail($sformatf("ID read offered through reset: 0x%08x resp %0d", vif.rdata, vif.rresp));
         end
       end
       if (!(write_done && read_done))
@@ -851,7 +894,60 @@ class ajk_osd_test_spec_reset_access extends ajk_osd_spec_test;
       release_and_check("cut a commit");
     end
 
+    // ASYNCHRONOUS ASSERTION
+    // rst_n falls just after a rising edge, with a result offered and a syndrome packet half
+    // taken, and every ready and valid output must be 0 by the falling edge.
+    begin
+      ajk_osd_config cfg = full_search(max_code("spec_async_code"));
+      ajk_osd_packet synds[$];
+      ajk_osd_packet softs[$];
+      bit [7:0] at_edge;
+      bit [7:0] half_cycle;
+      env.program_ok(cfg);
+      env.res_mon.hold = 1;
+      for (int n = 0; n < 2; n++) add_random_job(cfg, 40_000, synds, softs);
+      env.send_packet(synds[0]);
+      env.send_packet(softs[0]);
+      env.wait_cycles(1_000);
+      fork
+        env.send_packet(synds[1], 0, 1);
+      join_none
+      while (synds[1].first_beat_cycle == 0) env.wait_cycles(1);
+      env.wait_cycles(3);
+      @(posedge env.clk_if.clk);
+      at_edge = outputs();
+      env.clk_if.rst_n = 0;
+      @(negedge env.clk_if.clk);
+      half_cycle = outputs();
+      $display("[%0d] ready and valid outputs 0b%08b before rst_n fell, 0b%08b half a cycle later",
+               env.cycle(), at_edge, half_cycle);
+      if (!at_edge[7] || !at_edge[5])
+        fail("the case was not reached: no result offered or no beat ready");
+      if (half_cycle != 0)
+        fail($sformatf("outputs 0b%08b still high half a cycle after rst_n fell", half_cycle));
+      env.reset_assert();
+      env.recover();
+      env.reset_release($urandom_range(5, 2));
+      env.res_mon.hold = 0;
+      clear_expected();
+      check_map("after an asynchronous reset in traffic");
+    end
+
     stop = 1;
     env.wait_cycles(2);
   endtask
+
+  // res tvalid, soft tready, synd tready, rvalid, arready, bvalid, wready, awready
+  function bit [7:0] outputs();
+    return {
+      env.res_mon.vif.tvalid,
+      env.soft_in.vif.tready,
+      env.synd.vif.tready,
+      env.axil.vif.rvalid,
+      env.axil.vif.arready,
+      env.axil.vif.bvalid,
+      env.axil.vif.wready,
+      env.axil.vif.awready
+    };
+  endfunction
 endclass
