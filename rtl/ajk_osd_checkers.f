@@ -8,3 +8,4 @@ rtl/checkers/ajk_osd_host_checker.sv
 rtl/checkers/ajk_osd_sweep_checker.sv
 rtl/checkers/ajk_osd_out_checker.sv
 rtl/checkers/ajk_osd_top_props.sv
+rtl/checkers/ajk_osd_pair_checker.sv
