@@ -384,3 +384,14 @@ other four faults.
        interface makes the procedure the only way to drain, and a disabled
        post-processor retires a lone record at once instead of banking it.
      - ``flush_stale_record``
+   * - 33
+     - The interface freed an order bank once its job had entered the
+       elimination chain or been bypassed. The output unit maps a result
+       through its job's order, so the bank stays taken until the job leaves
+       the core. With two results held on backpressure and a third job in
+       the core, a second lone record is refused where the text promised a
+       free bank.
+     - minor
+     - The interface frees a bank when its job leaves the core or its record
+       is retired, and states that two results wait outside the core.
+     - ``spec_banks_busy``

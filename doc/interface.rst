@@ -473,9 +473,12 @@ offset       name              type  contents
   syndrome FIFO and both order banks are empty, the core holds no job and
   no flush runs. A result waiting in the result buffer does not count.
 - ``BUSY`` is 1 while the core holds a job.
-- ``COMMITTING`` is 1 while a configuration is being validated.
+- ``COMMITTING`` is 1 while a configuration is being validated. ``ENABLE``
+  and ``ENABLED`` read 0 and ``IDLE`` reads 1 until the commit ends.
 - ``ERROR`` holds the code of the last failed commit, and is cleared by a
-  successful one.
+  successful one. A failed commit leaves ``ENABLE`` at 0 and the
+  configuration of the last successful commit in force. Before the first
+  successful commit after reset there is none.
 
 The counters are 32 bits and wrap. A packet or record counts when its
 ``tlast`` beat is accepted, whatever its length, or when a flush closes it,
@@ -629,16 +632,21 @@ arise, because a packet always ends before its record starts.
 The syndrome input takes the first beat of a packet only while the FIFO,
 counting a packet being received, holds fewer than four packets. The soft
 input takes the first beat of a record only while an order bank is free
-and no ``CTRL`` write is being decided or commit runs, because a commit sets
-the length that the record is read with. A bank is free again once its job
-has entered the elimination chain, or has been retired or bypassed.
+and no ``CTRL`` write is being decided (from the cycle the write is taken
+until its response is offered) or commit runs, because a commit sets the
+length that the record is read with. A bank is free again once its job has
+left the core, or once its record has been retired. An eliminated or
+bypassed job leaves the core when its result is in the output unit's
+register, because the output unit maps the result through the job's order.
 
 Jobs run one at a time. A job enters the core once it is paired and the job
 before it has left the core. A job that needs elimination holds the core
 until its result has been mapped to natural column order and checked in the
 output unit's own register, so a result waiting on backpressure never reads
-state of the job behind it. The result buffer holds one result, so the next
-job runs while a result is held.
+state of the job behind it. Up to two results wait on backpressure outside
+the core, one in the result buffer and one in the output unit's register, so
+the next job runs while a result is held. A third job stays in the core, and
+keeps its order bank, until one of them leaves.
 
 A result that waits on backpressure does not keep the block from being
 idle, so a commit can run while results wait. Every such result keeps the
@@ -728,7 +736,7 @@ Post-processor conflicts
 requests that meet                                     outcome
 =====================================================  ===========================================
 read and write of one register in flight together      order free, as in the decoder
-CFG write (``MODE`` included) while enabled or busy    SLVERR, no change
+CFG write (``MODE`` too) while enabled or not idle     SLVERR, no change
 ``ENABLE`` 0 to 1 while not idle                       SLVERR, no change
 ``ENABLE`` cleared in the middle of a packet           the packet is accepted through ``tlast``
 ``ENABLE`` cleared with a syndrome packet held         its soft record is accepted, the job runs
@@ -748,5 +756,5 @@ soft record while both order banks are taken           ``tready`` low until a ba
 soft record with no packet of its tag in the FIFO      ``UNPAIRED_SOFT`` result, packets stay
 soft record matching a later packet                    earlier packets retired, ``UNPAIRED_SYND``
 two packets of one tag in the FIFO                     the older one is paired first
-result ready while the result buffer is full           the core waits, nothing is dropped
+result ready while two results wait on backpressure    the core waits, nothing is dropped
 =====================================================  ===========================================
