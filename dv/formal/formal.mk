@@ -1,5 +1,6 @@
-# Proofs of the syndrome input, the output buffers and the sequencer, with cover runs that
-# show the proof environments are not vacuous. Every task runs in its own folder.
+# Proofs of the syndrome input, the output buffers and the sequencer, and of the post-processor's
+# chain and result order, with cover runs that show the proof environments are not vacuous.
+# Every task runs in its own folder.
 
 BUILD ?= build
 JOBS  ?= $(shell nproc)
@@ -17,7 +18,7 @@ FORMAL_TASKS   := host_input/prove host_input/cover \
                   seq/cover_plain seq/cover_cluster seq/cover_fold2 \
                   vnu/own vnu/values vnu/cover \
                   osd_elim/prove osd_elim/cover \
-                  osd_pair/order osd_pair/order_bmc osd_pair/progress osd_pair/cover \
+                  osd_pair/order osd_pair/order_full osd_pair/progress osd_pair/cover \
                   osd_pair/cover_small
 # Every process of a task may use FORMAL_CPU_LIMIT seconds of CPU. The wall-clock limit only
 # catches a hang, because a loaded machine stretched tasks of 60 to 130 CPU seconds past 600 s.
