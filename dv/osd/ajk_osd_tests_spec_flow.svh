@@ -292,21 +292,24 @@ class ajk_osd_test_spec_banks_busy extends ajk_osd_spec_flow_test;
         add_random_job(cfg, 40_000, late_synds, late_softs, flip_pct);
         late_softs[n].after = null;
       end
+      // The job in the core keeps its bank until its result is in the output unit's register
       env.send_packet(late_softs[0]);
       fork
         env.send_packet(late_softs[1]);
       join_none
-      for (int n = 0; n < 300 && !late_softs[1].taken; n++) env.wait_cycles(1);
-      if (!late_softs[1].taken) fail($sformatf("%s: a second record was refused", when));
+      env.wait_cycles(300);
+      if (late_softs[1].first_beat_cycle != 0)
+        fail($sformatf("%s: a second record was taken while the job in the core keeps its bank",
+                       when));
+
+      env.res_mon.hold = 0;
+      for (int n = 0; n < 5_000 && !late_softs[1].taken; n++) env.wait_cycles(1);
+      if (!late_softs[1].taken)
+        fail($sformatf("%s: a second record was refused after the results moved", when));
       fork
         env.send_packet(late_softs[2]);
       join_none
-      env.wait_cycles(300);
-      if (late_softs[2].first_beat_cycle != 0)
-        fail($sformatf("%s: a third record was taken with both banks full", when));
-
       env.send_streams(late_synds, none);
-      env.res_mon.hold = 0;
       env.wait_drained();
       foreach (synds[n]) want(AJK_OSD_JOB_OK, synds[n].tag, synds[n]);
       foreach (late_synds[n]) want(AJK_OSD_JOB_OK, late_synds[n].tag, late_synds[n]);
