@@ -740,7 +740,8 @@ CFG write (``MODE`` too) while enabled or not idle     SLVERR, no change
 ``ENABLE`` 0 to 1 while not idle                       SLVERR, no change
 ``ENABLE`` cleared in the middle of a packet           the packet is accepted through ``tlast``
 ``ENABLE`` cleared with a syndrome packet held         its soft record is accepted, the job runs
-``ENABLE`` cleared with a lone soft record held        the record is retired once compared (see
+``ENABLE`` cleared with a lone soft record held        the record is retired once compared,
+                                                       unless its packet has arrived by then (see
                                                        Enable, idle and flow control)
 record complete while disabled, FIFO empty             ``UNPAIRED_SOFT`` result at once, unless a
                                                        syndrome packet is partly received
