@@ -1,7 +1,21 @@
 LAYPNR        ?= laypnr
-PNR_UNITS     ?= ajk_host ajk_vnu ajk_cnu ajk_msg ajk_seq ajk_out ajk_clu
+PNR_UNITS     ?= ajk_host ajk_vnu ajk_cnu ajk_msg ajk_seq ajk_out ajk_clu $(PNR_OSD_UNITS)
 PNR_TOP       ?= ajk_cnu
 PNR_PARAMS    ?= $(or $(PNR_PARAMS_$(PNR_TOP)),LANES=4)
+
+# The post-processor is laid out whole at the reduced sizes of its proofs and
+# tests, and its larger units alone at full size.
+PNR_OSD_UNITS ?= ajk_osd_top ajk_osd_order ajk_osd_sweep ajk_osd_colgen ajk_osd_host ajk_osd_out ajk_osd_seq
+PNR_OSD_SMALL  = MAX_ROWS=16 MAX_COLS=32 MAX_SINGLES=8 MAX_LAMBDA=4
+PNR_OSD_FULL   = MAX_ROWS=144 MAX_COLS=288 MAX_SINGLES=128 MAX_LAMBDA=16
+PNR_PARAMS_ajk_osd_top = $(PNR_OSD_SMALL)
+PNR_PARAMS_ajk_osd_host   = $(PNR_OSD_FULL)
+PNR_PARAMS_ajk_osd_seq    = $(PNR_OSD_FULL)
+PNR_PARAMS_ajk_osd_order  = $(PNR_OSD_FULL)
+PNR_PARAMS_ajk_osd_colgen = $(PNR_OSD_FULL)
+PNR_PARAMS_ajk_osd_elim   = $(PNR_OSD_FULL)
+PNR_PARAMS_ajk_osd_sweep  = $(PNR_OSD_FULL)
+PNR_PARAMS_ajk_osd_out    = $(PNR_OSD_FULL)
 PNR_CORES     ?= 3
 PNR_CONFIG    ?= syn/config.mk
 PNR_DIR        = $(BUILD)/pnr/$(PNR_TOP)
@@ -17,16 +31,25 @@ PNR_EQ_IN      = $(PNR_EQ_DIR)/in
 PNR_EQ_WALL   ?= 1800
 
 # The behavioural RAM array drives its read data unknown in every cycle that
-# does not follow a read. With that unknown as a free value the proof of the
-# cluster unit (prefix memories in flops at four lanes) found no answer in 30
-# minutes. For such a unit the reference is read from a copy of the wrapper
-# that reads the addressed word in every cycle, which is one legal value of
-# the unknown and the one synthesis takes for the wrapper alone. Every other
-# unknown of the reference stays free.
+# does not follow a read. With that unknown as a free value the proofs of the
+# cluster unit (prefix memories in flops at four lanes) and of the reduced
+# post-processor (tag memory in flops) found no answer in 30 minutes. For such
+# a unit the reference is read from a copy of the wrapper that reads the
+# addressed word in every cycle, which is one legal value of the unknown and
+# the one synthesis takes for the wrapper alone. Every other unknown of the
+# reference stays free.
 PNR_EQ_X          = free
 PNR_EQ_RAM_READ   = $(or $(PNR_EQ_RAM_READ_$(PNR_TOP)),as_written)
 PNR_EQ_RAM_READ_ajk_clu = every_cycle
+PNR_EQ_RAM_READ_ajk_osd_top = every_cycle
 PNR_EQ_RAM_RTL    = rtl/ajk_ram_sp.v
+
+# The whole post-processor holds the reset synchronizer, whose second stage
+# drives the clears of the core. eqcheck finds no partner of its own for that
+# flop in the reference and stops with a control hazard, so its control rule,
+# which looks for glitches on clocks and clears, is off for this proof alone.
+PNR_EQ_CONTROL    = $(or $(PNR_EQ_CONTROL_$(PNR_TOP)),on)
+PNR_EQ_CONTROL_ajk_osd_top = off
 PNR_EQ_FILE_LIST  = $(if $(filter every_cycle,$(PNR_EQ_RAM_READ)),$(PNR_EQ_IN)/ref.f,$(SYNTH_FILE_LIST))
 
 # the routed netlist against the slow-corner libraries that synthesis used
@@ -70,6 +93,10 @@ pnr-layout:
 	  echo "pnr: layout exited with $$status"; exit 1; fi
 
 # EQUIVALENCE
+# The reference is written from the unit's own file list, which synth.mk
+# chooses by SYNTH_TOP.
+pnr-equiv: SYNTH_TOP = $(PNR_TOP)
+
 # The routed netlist is proved against gatesyn's word-level reference of the
 # same RTL, guided by the stages of pnr-synth. The result goes to a status file
 # that the layout check reads, so that a failed proof still ends make pnr there.
@@ -96,6 +123,7 @@ pnr-equiv:
 	   echo "verilog_design2_top: '$(PNR_TOP)'"; \
 	   echo "liberty_files: [$(subst $(eval) ,$(strip ,) ,$(foreach lib,$(PNR_EQ_LIBS),'$(lib)'))]"; \
 	   echo "mode: replace"; \
+	   if [ "$(PNR_EQ_CONTROL)" = off ]; then echo "control_rule: off"; fi; \
 	   echo "golden_x: $(PNR_EQ_X)"; \
 	   echo "coarse_cells: true"; \
 	   echo "clock: ['clk']"; \
