@@ -41,6 +41,16 @@ ifeq ($(DESIGN_NAME),ajk_host)
 export CORE_UTILIZATION  = 12
 endif
 
+# The post-processor's output unit takes the column of every chain stage and
+# gives the whole correction (about 2,500 pins at full size), and its
+# sequencer has about 700 pins for 950 cells.
+ifeq ($(DESIGN_NAME),ajk_osd_out)
+export CORE_UTILIZATION  = 10
+endif
+ifeq ($(DESIGN_NAME),ajk_osd_seq)
+export CORE_UTILIZATION  = 25
+endif
+
 # Hold is over-repaired by 10 ps so that the parasitics of the routed wires
 # do not undo it.
 export HOLD_SLACK_MARGIN  = 10
