@@ -65,7 +65,8 @@ module ajk_osd_pair_checker (
 
     `include "ajk_osd_defs.vh"
 
-    // Encodings of the sequencer's and the output unit's state registers
+    // Copies of the sequencer's and output unit's state encodings, which are local to those
+    // units. A change there must be made here too.
     localparam [1:0] SEQ_PAIR = 2'd0;
     localparam [1:0] SEQ_JOB = 2'd1;
     localparam [1:0] SEQ_CMD = 2'd2;
