@@ -55,7 +55,7 @@ PNR_EQ_FILE_LIST  = $(if $(filter every_cycle,$(PNR_EQ_RAM_READ)),$(PNR_EQ_IN)/r
 # the routed netlist against the slow-corner libraries that synthesis used
 PNR_EQ_LIBS    = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 
-.PHONY: pnr pnr-unit pnr-synth pnr-layout pnr-equiv pnr-check
+.PHONY: pnr pnr-osd pnr-unit pnr-synth pnr-layout pnr-equiv pnr-check
 
 # Every unit is laid out in turn, and the target fails if any one fails.
 pnr:
@@ -64,6 +64,10 @@ pnr:
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr: failed on$$failed"; exit 1; fi; \
 	echo "pnr: passed on $(PNR_UNITS)"
+
+# the post-processor alone
+pnr-osd:
+	@$(MAKE) --no-print-directory pnr PNR_UNITS="$(PNR_OSD_UNITS)"
 
 pnr-unit:
 	$(MAKE) --no-print-directory pnr-synth
