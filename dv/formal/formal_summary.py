@@ -102,7 +102,7 @@ for task in tasks:
     status = status_text[0] if status_text else "NO-STATUS"
     config = read_text(folder / "config.sby")
     mode = option(config, "mode") or "?"
-    engines = re.search(r"^\[engines\]\n(.+)$", config, re.M)
+    engines = re.search(r"^\[engines\]\n(?:#.*\n)*(.+)$", config, re.M)
     engine = engines.group(1) if engines else "?"
     if mode == "prove" and "pdr" in engine:
         strength = "full proof (pdr)"
