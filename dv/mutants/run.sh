@@ -28,7 +28,7 @@ jobs=${MUTANTS_JOBS:-$(nproc)}
 export MUTANTS_TIMEOUT=${MUTANTS_TIMEOUT:-300}
 export MUTANTS_PROOF_TIMEOUT=${MUTANTS_PROOF_TIMEOUT:-1800}
 # partitions proved side by side in one proof
-export MUTANTS_PROOF_JOBS=${MUTANTS_PROOF_JOBS:-2}
+export MUTANTS_PROOF_JOBS=${MUTANTS_PROOF_JOBS:-$(nproc)}
 export MUTANTS_ROOT=$root
 # at most two waivers in each block's rows, the decoder's (to M48) and the post-processor's
 waiver_limit=2
