@@ -29,15 +29,17 @@ COV_SOURCES   := $(shell cat rtl/ajk.f rtl/ajk_checkers.f dv/formal/ajk_formal_c
 # stay at least 95% and every covergroup bin is hit. The subset was taken from the per-run
 # data of a measurement of 50 rows of the default build: it is the cheapest set of rows found
 # that reaches every line, branch and bin that the 50 reached, plus decode_random_codes.third,
-# the one row that draws a code of three block rows. make test runs every row.
+# the one row that draws a code of three block rows, less reg_rules_edges and
+# layered_plain_rows_types, which cost 3 CPU minutes for 3 branches and 1 line. make test runs
+# every row.
 COV_BUILDS            := default
 COV_PARAMS_default    :=
 
 # registers, commits and streams
-COV_TESTS_default := reg_access.base reg_rules_edges.base commit_order.base drained_status.base
+COV_TESTS_default := reg_access.base commit_order.base drained_status.base
 # codes, lifts and schedules
-COV_TESTS_default += layered_lift_max.base layered_cross_row.base layered_plain_rows_types.base \
-                     lift_max.base zero_syndrome.base saturating_priors.base cluster_weights.base
+COV_TESTS_default += layered_lift_max.base layered_cross_row.base lift_max.base zero_syndrome.base \
+                     saturating_priors.base cluster_weights.base
 # aborts and resets
 COV_TESTS_default += abort_before_first.base abort_result_waiting.base reset_aimed.base
 # random mixes
