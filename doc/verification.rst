@@ -416,56 +416,45 @@ runs each of them at its full length (3,000 jobs for ``soak`` and 1,000 for
 Coverage run
 ------------
 
-``make coverage`` compiles the testbench in Verilator for each shipped build
-(``default``, ``no_cluster`` and ``no_soft``), runs the tests below and
-merges every run's data. Line and branch coverage of ``rtl/*.v`` must be at
-least 90%, and every covergroup bin must be hit or carry an exclusion with
-its reason in ``dv/coverage/exclusions.txt``. A run that fails (other than a
-listed known issue), a missing data file, an unparsed line of a data file or
-of the merged report, and an exclusion that matches no line, names no bin or
-was hit each fail the target.
+``make coverage`` compiles the testbench in Verilator for the default build,
+runs the rows below and merges their data. Line and branch coverage of
+``rtl/*.v`` must be at least 90%, and every covergroup bin must be hit or
+carry an exclusion with its reason in ``dv/coverage/exclusions.txt``. A run
+that fails (other than a listed known issue), a missing data file, an
+unparsed line of a data file or of the merged report, and an exclusion that
+matches no line, names no bin or was hit each fail the target.
 
-===============  ==============================================================
-build            tests
-===============  ==============================================================
-``default``      ``reg_access``, ``commit_rules``, ``reg_rules_edges``,
-                 ``commit_order``, ``review_commit_then_job``,
-                 ``review_fold2_engines``, ``lift_one``, ``lift_max``, the
-                 five ``layered_*`` tests, ``zero_syndrome``,
-                 ``rank_deficient``, ``saturating_priors``,
-                 ``cluster_sixteen_saturating``, ``cluster_idle_engine``,
-                 ``cluster_twelve_types``, ``cluster_pass_break``,
-                 ``cluster_overlapping``, ``cluster_self_mirror``,
-                 ``cluster_weights``, the ten ``abort_*`` tests,
-                 ``review_abort_fold2``, ``output_backpressure``,
-                 ``reconfig_soft_waiting``, ``throughput``,
-                 ``packet_errors``, ``packet_lengths``, ``enable_mid_packet``,
-                 ``drained_status``, the five ``reset_*`` tests, ``stress``,
-                 ``random_cluster_codes``, ``decode_random_codes`` and
-                 ``soak_reset``, each on its first seed
-``no_cluster``   ``reg_access``, ``commit_rules``, ``decode_random_codes``
-                 (third seed), ``layered_plain_9x9``, ``abort_in_check``,
-                 ``packet_errors``, ``stress``
-``no_soft``      ``reg_access``, ``output_backpressure``,
-                 ``reconfig_soft_waiting``, ``abort_result_waiting``,
-                 ``cluster_one_type``, ``packet_errors``, ``stress`` (third
-                 seed)
-===============  ==============================================================
+=====================  ========================================================
+group                  rows (first seed unless named)
+=====================  ========================================================
+registers and streams  ``reg_access``, ``commit_order``, ``drained_status``
+codes and schedules    ``layered_lift_max``, ``layered_cross_row``,
+                       ``lift_max``, ``zero_syndrome``, ``saturating_priors``,
+                       ``cluster_weights``
+aborts and resets      ``abort_before_first``, ``abort_result_waiting``,
+                       ``reset_aimed``
+random mixes           ``stress``, ``random_cluster_codes``,
+                       ``decode_random_codes`` (first and third seed)
+=====================  ========================================================
 
-The default build runs a subset of the rows, chosen so that the merged line
-and branch coverage stay at least 95% and every bin is hit. It leaves out
-the second seeds and engine seeds of tests measured on their first seed,
-the cluster tests whose codes the pass tests and the random codes already
-reach, the latency and accuracy measurements, and ``soak``, for which the
-random rows and ``soak_reset`` stand. ``make test`` runs every row. The two
-smaller builds run the tests that reach what differs in them: the register
-image without cluster types and plain rows only, and the output buffers
-without a soft stream. ``soak_reset`` runs its CI length of 300 jobs here.
+The rows were chosen from a measurement of 50 rows of the default build, each
+with its own data. They are the cheapest set we found that reaches every
+line, branch and bin that the 50 reached, plus the third seed of
+``decode_random_codes``, the only row that draws a code of three block rows.
+Two rows of that set, ``reg_rules_edges`` and ``layered_plain_rows_types``,
+were then left out, because they cost 3 CPU minutes for 3 branches and 1
+line. The 16 rows reach 99.6% of the decoder's lines and 98.7% of its
+branches, and every bin. ``make test`` runs every row.
 
-The Verilator step of each build runs on one thread, and its C++ compile
-runs as a sub-make that takes the cores of the make call. The builds
-compile one after another, because a compile of the default build takes
-up to 5 GB.
+The builds without the cluster engine and without the soft stream are not
+measured. Their two compiles cost about 40 CPU minutes, and in the last
+measurement that included them they added 3 lines of ``ajk_host_output.v``,
+which only the build without the soft stream elaborates, and 1 branch of
+``ajk_host_commit.v``. ``make test`` runs their rows.
+
+The Verilator step runs on one thread, and the C++ compile runs as a
+sub-make that takes the cores of the make call. A compile of the default
+build takes up to 5 GB.
 
 Accuracy run
 ------------
@@ -483,11 +472,12 @@ is printed beside it.
 Known gaps
 ----------
 
-- ``make coverage`` leaves out ``soak``. ``soak_reset`` runs the same
-  generator with resets and is measured.
-- ``make coverage`` measures only the three shipped builds. The builds with
-  one, two and four engines are checked against the model by ``make test``
-  and add nothing to the coverage figures.
+- ``make coverage`` runs neither ``soak`` nor ``soak_reset``. The 16 rows
+  reach every point that ``soak_reset`` reached in the measurement that
+  chose them.
+- ``make coverage`` measures only the default build. The builds without
+  the cluster engine or the soft stream, and those with one, two and four
+  engines, are checked against the model by ``make test`` only.
 - Only ``LANES`` = 121 is simulated.
 - The abort bins infer from the ports where a job was. A request in the
   few cycles between the core taking a job and the previous result being
