@@ -469,6 +469,17 @@ build without the cluster engine, where the RTL gives the plain-BP column and
 must equal the fixed-point model of that build. The model's own plain figure
 is printed beside it.
 
+``make osd-accuracy`` runs outside CI. For each trial of ``make
+accuracy``'s error stream (the same codes, rates, trial count and seed name)
+it decodes with the decoder's fixed-point model, sends the syndrome and the
+model's soft record to the post-processor RTL at full size and compares
+every result beat with the post-processor's model. It counts failures with
+the rule of ``make accuracy`` for OSD-0 (``K`` = λ = 0), for the acceptance
+``K`` = 128 and λ = 16, and for the acceptance search behind the plain-BP
+model, with ``FORCE`` = 1 and every ``COST`` 1. The decoder's own counts
+must equal in every setting. The RTL is not in the loop on the decoder's
+side, and ``FORCE`` = 0 and other costs are not run.
+
 Known gaps
 ----------
 
@@ -716,6 +727,20 @@ Three more benches cover what the ports show least:
    * - latency, sustained interval and bypass against the interface's
        budgets, the latency at 144 × 288
      - ``latency``, ``interval``, ``bypass_latency``, ``latency_max``
+   * - the register map from the interface's tables alone: reset values,
+       every stored bit, reserved bits, all byte strobes, every offset,
+       writes to RO registers, handshake order and a second access behind a
+       held response
+     - ``spec_reg_map``
+   * - failed commits and ``ERROR``, ``ENABLE`` refused while not idle, CFG
+       writes while busy, the counters, and resets against accesses, a
+       commit and traffic
+     - ``spec_ctrl_rules``, ``spec_reset_access``
+   * - two packets of one tag with different syndromes; a record offered
+       during a commit; ``ENABLE`` cleared with a record behind a busy core;
+       both order banks with a job held in the core
+     - ``spec_same_tag``, ``spec_record_commit``,
+       ``spec_disabled_record_busy``, ``spec_banks_busy``
 
 Three points of the interface shape how the tests drive the block:
 
