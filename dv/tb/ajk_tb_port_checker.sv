@@ -154,6 +154,26 @@ module ajk_tb_port_checker #(
   ))
   else $error("a handshake output is unknown");
 
+  // The scoreboard keeps beats as two-state words, where an unknown bit reads as 0, so beats and
+  // read data are checked for unknown bits here.
+  a_res_known :
+  assert property (@(posedge clk) disable iff (!out_of_reset) res_tvalid |-> !$isunknown(
+      {res_tdata, res_tuser, res_tlast}
+  ))
+  else $error("a result beat is unknown");
+
+  a_soft_known :
+  assert property (@(posedge clk) disable iff (!out_of_reset) soft_tvalid |-> !$isunknown(
+      {soft_tdata, soft_tuser, soft_tlast}
+  ))
+  else $error("a soft beat is unknown");
+
+  a_read_known :
+  assert property (@(posedge clk) disable iff (!out_of_reset) rvalid |-> !$isunknown(
+      {rdata, rresp}
+  ))
+  else $error("read data is unknown");
+
   // CONTROL OUTPUTS AFTER RESET
   // Checked from the first edge after rst_n first rises to the end of the test, later resets
   // included, because a netlist started from unknown values must leave reset with them known.
