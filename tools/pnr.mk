@@ -4,8 +4,9 @@ PNR_TOP       ?= ajk_cnu
 PNR_PARAMS    ?= $(or $(PNR_PARAMS_$(PNR_TOP)),LANES=4)
 
 # The post-processor is laid out whole at the reduced sizes of its proofs and
-# tests, and its larger units alone at full size.
-PNR_OSD_UNITS ?= ajk_osd_top ajk_osd_order ajk_osd_sweep ajk_osd_colgen ajk_osd_host ajk_osd_out ajk_osd_seq
+# tests, and each of its units alone at full size.
+PNR_OSD_UNITS ?= ajk_osd_top ajk_osd_elim ajk_osd_order ajk_osd_sweep ajk_osd_colgen ajk_osd_host \
+                 ajk_osd_out ajk_osd_seq
 PNR_OSD_SMALL  = MAX_ROWS=16 MAX_COLS=32 MAX_SINGLES=8 MAX_LAMBDA=4
 PNR_OSD_FULL   = MAX_ROWS=144 MAX_COLS=288 MAX_SINGLES=128 MAX_LAMBDA=16
 PNR_PARAMS_ajk_osd_top = $(PNR_OSD_SMALL)
