@@ -808,11 +808,14 @@ after it starts or after its previous result.
        packet or record held when a flush ends, one response per register
        access, no ready or valid in reset
      - full proof (PDR)
-   * - ``osd_pair/order_bmc``
+   * - ``osd_pair/order_full``
      - a result of a packet has one and takes the tag of the oldest packet
        still without a result, the same for records, and at most seven of
-       each without a result
-     - bounded to depth 20
+       each without a result, with the twelve invariants of
+       ``ajk_osd_pair_checker.sv`` that tie every tag held in the FIFO, soft
+       input, order banks, sequencer, output unit and result buffer to those
+       queues
+     - full proof (k-induction, depth 2)
    * - ``osd_pair/progress``
      - the four progress bounds, at 4 rows and 5 columns
      - full proof (PDR)
@@ -827,16 +830,18 @@ whenever it lies outside the image of H. The chain's data properties of
 ``ajk_osd_top_props.sv`` (zero exit, stage order, ``SOLVED`` against the
 residual) are left out of the top harness, where the chain is cut.
 
-The result order is only bounded. PDR did not decide it in six minutes at
-65 rows and 8 columns, nor in three at 4 rows and 5 columns, and each step of
-the bounded check past step 20 takes over 40 seconds. The first retired result
-reaches the port at step 15 and the first decoded one at step 24 of the
-cover run, so depth 20 covers the first retirements and no decoded job.
-Simulation asserts the same properties in every post-processor test.
+The result order is proved at 65 rows and 5 columns with one fixed
+configuration from the commit stub. Alone, its properties are not inductive,
+and PDR did not decide them in ten minutes. The invariants of the pair
+checker, each proved in the same induction, make them inductive at depth 2.
+The checker copies the state encodings of the host, sequencer and output
+unit, so it must follow them. Simulation asserts the properties and the
+invariants in every post-processor test.
 
 Three faults applied to copies of the RTL show that the proofs can fail. A
 stage that reduces by the wrong check fails ``osd_elim/prove`` at step 6, a
-packet retired with the record's tag fails ``osd_pair/order_bmc`` at step 16,
+packet retired with the record's tag fails ``osd_pair/order_full`` in its
+induction step,
 and an output unit that never hands over a result of one tag fails
 ``osd_pair/progress`` at step 49. These copies are not kept.
 
