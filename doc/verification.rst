@@ -840,8 +840,8 @@ invariants in every post-processor test.
 
 Three faults applied to copies of the RTL show that the proofs can fail. A
 stage that reduces by the wrong check fails ``osd_elim/prove`` at step 6, a
-packet retired with the record's tag fails ``osd_pair/order_full`` in its
-induction step,
+packet retired on a later tag match with the tag of the FIFO's second entry
+fails ``osd_pair/order_full`` in its induction step,
 and an output unit that never hands over a result of one tag fails
 ``osd_pair/progress`` at step 49. These copies are not kept.
 
