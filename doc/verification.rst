@@ -853,8 +853,12 @@ multiples of the lift area, and at the 12 × 12 lift those pass 511 and wrap
 below the used columns. Only ``decode_max`` and ``latency_max`` in the
 ``osd`` build run such a code, and the row names ``decode_max``, where the
 column generator's checker stops it. Three survivors
-(M54, M63, M71) are proved equivalent with eqy, and M55 is open with its
-reason in ``dv/mutants/verdicts.tsv``.
+(M54, M63, M71) are proved equivalent with eqy, and M55 is waived with its
+reason in ``dv/mutants/verdicts.tsv``, because its proof on the commit unit
+and one check-vector generator left one partition undecided. Every row names
+the cheapest run of the test lists found to kill it, or for a survivor a
+short run that reaches its line, and ``dv/mutants/cheapest.tsv``, which
+``dv/mutants/cheapest.py`` writes, keeps the search's evidence.
 
 Post-processor coverage
 ~~~~~~~~~~~~~~~~~~~~~~~
