@@ -167,10 +167,12 @@ more trials than plain BP (``make accuracy-sweep
 SWEEP_CASE=cluster_four_types``). A check that no type covers is plain and
 keeps weight 1.
 
-The codes of the latency target are the gross code, the one-type code, the
+The codes of the latency target are the gross code (A = x³ + y + y²,
+B = y³ + x + x²), the one-type code (A = 1 + x + x², B = 1 + y + y³), the
 two-type code (A = 1 + x + x², B = 1 + y + y²) and the three-type code
-(A = 1 + y + y², B = 1 + y² + x⁶y). The three 12 × 6 cluster codes have one
-block row, and each of their types is a same-row type over every check. In
+(A = 1 + y + y², B = 1 + y² + x⁶y). All four are 12 × 6 codes with one block
+row, H = [A | B | I], whose identity block column models syndrome errors.
+Each type of the three cluster codes is a same-row type over every check. In
 the register's sixteenths:
 
 ==========  =====  ===========  ===========
@@ -274,7 +276,8 @@ the last layer of iteration t.
 Stopping. Λ(0) = λ. The estimate x̂(t) is the hard decision of Λ(t). The
 job checks x̂(0) first, then x̂(t) after every iteration t = 1 … ``ITER_CAP``,
 and ends at the first estimate with H·x̂ = s (``CONVERGED`` = 1,
-``ITERATIONS`` = t), or after the check of x̂(``ITER_CAP``). The residual
+``ITERATIONS`` = t), or after the check of x̂(``ITER_CAP``). A zero syndrome
+therefore ends at iteration 0 when no ``PRIOR`` is negative. The residual
 weight is the weight of H·x̂ ⊕ s. The soft record carries Λ(t) of the
 reported estimate clipped to [−2047, 2047]. The oscillation count of a column is the number of
 t' in 1 … t with x̂(t') ≠ x̂(t'−1), saturating at 15.

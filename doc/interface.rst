@@ -154,11 +154,13 @@ offset       name            type  contents
 
 - ``ENABLED`` mirrors ``CTRL.ENABLE``.
 - ``IDLE`` is 1 when no syndrome packet is partly received, the input buffer is
-  empty, the core holds no job and no finished job is being packed (at most
-  8 cycles after its end). Results waiting in the output buffers do not
-  count.
+  empty, the core holds no job and no finished job is being packed (packing
+  ends by the first cycle in which the job's status beat is valid). Results
+  waiting in the output buffers do not count.
 - ``BUSY`` is 1 while the core holds a job.
-- ``COMMITTING`` is 1 while a configuration is being validated.
+- ``COMMITTING`` is 1 while a configuration is being validated. ``ENABLE``
+  and ``ENABLED`` read 0, ``IDLE`` reads 1 and ``ERROR`` keeps its value
+  until the commit ends.
 - ``ERROR`` holds the code of the last failed commit, and is cleared by a
   successful one.
 - ``DRAINED`` is 1 when ``IDLE`` is 1 and both output buffers are empty: no
@@ -301,7 +303,9 @@ Jobs and ordering
 Jobs are decoded one at a time in arrival order. A finished job is packed
 into the output buffers, which hold one result and one soft record, so the
 next job decodes while the outputs are held by backpressure. The core stalls
-at the end of a job only while a buffer it needs is still occupied.
+at the end of a job only while a buffer it needs is still occupied. A result
+or soft record that waits through a commit keeps the lengths of the
+configuration under which its job was accepted.
 
 A job that waits in the input buffer enters the core as soon as the previous
 job's records are packed. The input buffer is free again, and ``tready`` is 1
@@ -314,8 +318,9 @@ Abort
 -----
 
 Writing ``CTRL`` with ``ABORT`` = 1 requests an abort of the job whose tag
-is ``ABORT_TAG``. The request is taken only when the core holds that job and
-the job's final check has not completed. Otherwise it is ignored, and so is
+is ``ABORT_TAG``. The request is judged in the first cycle of its write
+response, and it is taken only when the core holds that job and the job's
+final check has not completed. Otherwise it is ignored, and so is
 a request for a job with a packet error. A taken
 request ends the job at the first check of an estimate that completes after
 it. If that check finds the estimate converged, the job ends normally with
@@ -598,7 +603,10 @@ differ, which an 8-bit tag allows. A record that is complete while the FIFO
 is empty waits for the next packet. Behind a decoder every syndrome packet is
 complete long before its soft record, and then the outcome depends only on
 the order of the packets. A packet that arrives after its own record has been
-compared with other packets is not considered for that record.
+compared with other packets is not considered for that record. A packet still
+being received when the record is compared is not compared with it. Whether a
+packet whose last beat comes within a few cycles of the record's last beat is
+complete by then is free.
 
 A job whose syndrome packet had a length error gets that error code, and
 otherwise a job whose soft record had a length error gets that one. Neither
