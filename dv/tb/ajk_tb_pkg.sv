@@ -132,7 +132,7 @@ package ajk_tb_pkg;
         return latency_types;
       end
       "latency_four_types": begin
-        latency_types = new(name, env, ajk_codes::four_type(20));
+        latency_types = new(name, env, ajk_codes::four_type(20), 6);
         return latency_types;
       end
       "throughput": begin

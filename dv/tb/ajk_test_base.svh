@@ -91,4 +91,19 @@ class ajk_test;
     env.wait_drained();
     cycles = int'(job.result_cycle - job.last_beat_cycle);
   endtask
+
+  // Offers a job every AJK_TB_JOB_INTERVAL cycles from start with the outputs ready. A job whose
+  // slot has passed is sent as soon as the one before it is taken.
+  task offer_at_interval(ajk_job jobs[$], output longint unsigned start);
+    env.wait_drained();
+    env.set_backpressure(100);
+    env.synd.gap_pct = 0;
+    env.wait_cycles(10);
+    start = env.cycle();
+    foreach (jobs[n]) begin
+      while (env.cycle() < start + longint'(n) * AJK_TB_JOB_INTERVAL) env.wait_cycles(1);
+      env.send(jobs[n]);
+    end
+    env.wait_drained();
+  endtask
 endclass

@@ -325,11 +325,55 @@ endclass
 // part of the latency.
 class ajk_test_latency_types extends ajk_test_latency;
   ajk_code code;
+  int interval_jobs;  // jobs offered at the job interval, none when 0
 
-  function new(string name, ajk_env env, ajk_code code);
+  function new(string name, ajk_env env, ajk_code code, int interval_jobs = 0);
     super.new(env, name);
     this.code = code;
+    this.interval_jobs = interval_jobs;
   endfunction
+
+  // A code of more than one flooding pass falls behind a job every AJK_TB_JOB_INTERVAL cycles.
+  // Its figures are then printed against the target and do not fail the test, because the miss
+  // is a known issue of this build.
+  task measure_interval();
+    ajk_job jobs[$];
+    longint unsigned start;
+    int stalls = 0;
+    int steady;
+    bit held = in_budget(code);
+    int count = interval_jobs;
+
+    env.program_ok(code);
+    for (int n = 0; n < count; n++)
+      jobs.push_back(job_with_iterations(code, code.iter_cap, 40_000));
+    offer_at_interval(jobs, start);
+
+    // Per job, in cycles from the first slot
+    foreach (jobs[n]) begin
+      stalls += jobs[n].stall_cycles;
+      $display("THROUGHPUT %s: job %0d, slot %0d, first beat %0d, %0d stall cycles, result %0d",
+               code.name, n, n * AJK_TB_JOB_INTERVAL, jobs[n].first_beat_cycle - start,
+               jobs[n].stall_cycles, jobs[n].result_cycle - start);
+    end
+
+    // The first result comes from an idle block, so the steady interval starts at the second.
+    steady = int'(jobs[count-1].result_cycle - jobs[1].result_cycle) / (count - 2);
+    $display("THROUGHPUT %s: %0d jobs, one every %0d cycles, %0d engines, types per pass %s",
+             code.name, count, AJK_TB_JOB_INTERVAL, env.engines, code.pass_text(env.engines));
+    $display("THROUGHPUT %s: one result every %0d cycles, %0d input stall cycles", code.name,
+             steady, stalls);
+    $display("THROUGHPUT %s: target one job every %0d cycles with no input stall, %s%s", code.name,
+             AJK_TB_JOB_INTERVAL, (stalls == 0) ? "met" : "missed",
+             held ? "" : ", not held in this build");
+    if (held && stalls != 0)
+      fail($sformatf(
+           "%s: the input stalled %0d cycles at one job every %0d cycles",
+           code.name,
+           stalls,
+           AJK_TB_JOB_INTERVAL
+           ));
+  endtask
 
   virtual task body();
     int full;
@@ -346,6 +390,7 @@ class ajk_test_latency_types extends ajk_test_latency;
     per_iteration = real'(full - half) / 10.0;
     $display("LATENCY %s: %.1f cycles per iteration, %.1f cycles outside the iterations",
              code.name, per_iteration, real'(full) - 20.0 * per_iteration);
+    if (interval_jobs > 2) measure_interval();
   endtask
 endclass
 
@@ -366,17 +411,8 @@ class ajk_test_throughput extends ajk_test;
     env.program_ok(code);
     for (int n = 0; n < count; n++)
       jobs.push_back(job_with_iterations(code, code.iter_cap, 40_000));
-    env.wait_drained();
-    env.set_backpressure(100);
-    env.synd.gap_pct = 0;
-    env.wait_cycles(10);
-    start = env.cycle();
-    foreach (jobs[n]) begin
-      while (env.cycle() < start + longint'(n) * AJK_TB_JOB_INTERVAL) env.wait_cycles(1);
-      env.send(jobs[n]);
-      stalls += jobs[n].stall_cycles;
-    end
-    env.wait_drained();
+    offer_at_interval(jobs, start);
+    foreach (jobs[n]) stalls += jobs[n].stall_cycles;
     $display("THROUGHPUT %s: %0d jobs, one every %0d cycles, %0d input stall cycles", code.name,
              count, AJK_TB_JOB_INTERVAL, stalls);
     if (stalls != 0)
