@@ -34,34 +34,43 @@ if {$port_reference eq ""} {
 # to 30 % of the period in clock-to-output and wiring.
 set input_max_delay  [expr {0.30 * $clock_period}]
 
-# The earliest input change is a neighbouring flop's clock-to-output with no
-# logic after it, about 5 % of the period, and hold at the ports rests on it.
-set input_min_delay  [expr {0.05 * $clock_period}]
+# The earliest input change is the clock-to-output of the fastest flop that
+# synthesis may use, at the fast corner and with no logic after it: 22.3 ps
+# for the SLVT DFFHQNx1 at its lightest load and input slew. Hold at the
+# inputs rests on 20 ps.
+set input_min_delay  20
 
 # Outputs go to flops of the neighbouring block, which keeps 30 % of the
 # period for its wiring, input logic and setup.
 set output_max_delay [expr {0.30 * $clock_period}]
 
-# The neighbouring block's shortest path from an output to its flop, less
-# that flop's hold time, is taken as 2 % of the period. A small figure keeps
-# the hold check at the outputs close to a direct flop-to-flop connection.
-set output_min_delay [expr {0.02 * $clock_period}]
+# Every output must hold until the earliest change that the neighbouring
+# unit's inputs are credited with, so the minimum output delay is the
+# negative of the minimum input delay. An output then changes no earlier
+# than 20 ps plus the hold uncertainty after the clock, and a flop that
+# drives it directly may need a hold buffer.
+set output_min_delay [expr {-$input_min_delay}]
 
-set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
+# A unit's rst_n is the reset synchronizer's output, released in step with
+# clk, so it is timed as a data input and its release is checked for
+# recovery and removal at the clear pin of every flop it reaches.
+set data_inputs [all_inputs -no_clocks]
 
 set_input_delay -max $input_max_delay -clock clk -reference_pin $port_reference $data_inputs
 set_input_delay -min $input_min_delay -clock clk -reference_pin $port_reference $data_inputs
 set_output_delay -max $output_max_delay -clock clk -reference_pin $port_reference [all_outputs]
 set_output_delay -min $output_min_delay -clock clk -reference_pin $port_reference [all_outputs]
 
-set_input_delay -max $input_max_delay -clock clk -reference_pin $port_reference [get_ports rst_n]
-set_input_delay -min $input_min_delay -clock clk -reference_pin $port_reference [get_ports rst_n]
-
 # PORT ELECTRICAL
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
 # EXCEPTIONS
-# rst_n asserts asynchronously and is released through the two-flop reset
-# synchronizer, so no path from the port is a timed path.
-set_false_path -from [get_ports rst_n]
+# At a block top rst_n reaches only the two flops of the reset synchronizer,
+# and clears them asynchronously while they resolve a release that may fall
+# anywhere in the period, so those paths are false. A unit has no
+# synchronizer, and every path from its rst_n stays timed.
+set reset_sync_flops [get_cells -quiet {u_reset_sync.*}]
+if {[llength $reset_sync_flops] > 0} {
+    set_false_path -from [get_ports rst_n] -to $reset_sync_flops
+}

@@ -10,6 +10,8 @@ ROUTE_LINES = {
 SIGNOFF_LINES = {
     "setup": re.compile(r"^setup (\w+) (-?\d+(?:\.\d+)?)$"),
     "hold": re.compile(r"^hold (\w+) (-?\d+(?:\.\d+)?)$"),
+    "recovery": re.compile(r"^recovery (\w+) (-?\d+(?:\.\d+)?|none)$"),
+    "removal": re.compile(r"^removal (\w+) (-?\d+(?:\.\d+)?|none)$"),
     "unrouted": re.compile(r"^unrouted (\d+)$"),
     "cells": re.compile(r"^cells (\d+)$"),
     "macros": re.compile(r"^macros (\d+)$"),
@@ -50,12 +52,64 @@ def read_report(path, kind, patterns, problems):
     return entries
 
 
+def read_port_delays(sdc_path, netlist_path, top, problems):
+    """Returns the minimum and maximum delay of every port of the top, by direction."""
+    delays = {"input": {}, "output": {}}
+    ports = {"input": set(), "output": set()}
+    clocks = set()
+    try:
+        with open(sdc_path) as sdc_file:
+            commands = sdc_file.read().replace("\\\n", " ").splitlines()
+        with open(netlist_path) as netlist_file:
+            netlist = netlist_file.read()
+    except OSError as error:
+        problems.append(f"{error.filename}: cannot be read ({error.strerror})")
+        return delays, ports
+    for command in commands:
+        words = command.split()
+        if not words:
+            continue
+        names = [name for braced, bare in re.findall(r"get_ports (?:\{([^}]*)\}|([^\]\s]+))", command)
+                 for name in (braced or bare).split()]
+        if words[0] == "create_clock":
+            clocks.update(names)
+        elif words[0] in ("set_input_delay", "set_output_delay"):
+            direction = "input" if words[0] == "set_input_delay" else "output"
+            value = float(words[1])
+            bounds = [bound for bound in ("min", "max") if f"-{bound}" in words] or ["min", "max"]
+            for name in names:
+                for bound in bounds:
+                    delays[direction].setdefault(name, {})[bound] = value
+
+    # ports of the top module, a bus by its bits
+    module = re.search(rf"^module {re.escape(top)}\b.*?^endmodule", netlist, re.M | re.S)
+    if not module:
+        problems.append(f"{netlist_path}: no module {top}")
+        return delays, ports
+    for direction, msb, lsb, name in re.findall(
+            r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?([\w$]+)\s*;", module.group(0), re.M):
+        if msb:
+            low, high = sorted((int(msb), int(lsb)))
+            ports[direction].update(f"{name}[{bit}]" for bit in range(low, high + 1))
+        else:
+            ports[direction].add(name)
+    ports["input"] -= clocks
+    if not clocks:
+        problems.append(f"{sdc_path}: no clock on a port")
+    if not ports["input"] or not ports["output"]:
+        problems.append(f"{netlist_path}: no input or no output port of {top}")
+    return delays, ports
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--corners", required=True)
+    parser.add_argument("--top", required=True)
     parser.add_argument("route_report")
     parser.add_argument("signoff_report")
     parser.add_argument("equivalence_status")
+    parser.add_argument("final_sdc")
+    parser.add_argument("final_netlist")
     args = parser.parse_args()
 
     problems = []
@@ -79,15 +133,15 @@ def main():
     slacks = {}
     values = {}
     for key, groups in signoff:
-        if key in ("setup", "hold"):
-            slacks[(key, groups[0])] = float(groups[1])
+        if key in ("setup", "hold", "recovery", "removal"):
+            slacks[(key, groups[0])] = None if groups[1] == "none" else float(groups[1])
         else:
             values[key] = groups[0]
     for corner in corners:
-        for check in ("setup", "hold"):
+        for check in ("setup", "hold", "recovery", "removal"):
             if (check, corner) not in slacks:
                 problems.append(f"{args.signoff_report}: no {check} slack at corner {corner}")
-            elif abs(slacks[(check, corner)]) >= 1e20:
+            elif slacks[(check, corner)] is None or abs(slacks[(check, corner)]) >= 1e20:
                 problems.append(f"no timed {check} path at corner {corner}")
             elif slacks[(check, corner)] < 0:
                 problems.append(f"negative {check} slack at corner {corner}: {slacks[(check, corner)]} ps")
@@ -101,6 +155,25 @@ def main():
         problems.append(f"unrouted nets: {values['unrouted']}")
     if values.get("cells") == "0":
         problems.append("the layout holds no cells")
+
+    # PORT BUDGETS
+    # Every port has its own minimum and maximum delay. An output must hold
+    # at least until the earliest change that any input is credited with,
+    # because the same figures stand on both sides of every connection
+    # between two units.
+    delays, ports = read_port_delays(args.final_sdc, args.final_netlist, args.top, problems)
+    for direction in ("input", "output"):
+        for port in sorted(ports[direction]):
+            for bound in ("min", "max"):
+                if bound not in delays[direction].get(port, {}):
+                    problems.append(f"{args.final_sdc}: no {bound} {direction} delay on {port}")
+    input_min = [delays["input"][port]["min"] for port in ports["input"]
+                 if "min" in delays["input"].get(port, {})]
+    output_min = [delays["output"][port]["min"] for port in ports["output"]
+                  if "min" in delays["output"].get(port, {})]
+    if input_min and output_min and -max(output_min) < max(input_min):
+        problems.append(f"outputs may change {-max(output_min):.2f} ps after the clock, before the "
+                        f"{max(input_min):.2f} ps that inputs are credited with")
 
     # EQUIVALENCE
     try:
@@ -116,7 +189,10 @@ def main():
 
     # SUMMARY
     for (check, corner), slack in sorted(slacks.items()):
-        print(f"layout: worst {check} slack at {corner}: {slack:.2f} ps")
+        if slack is not None:
+            print(f"layout: worst {check} slack at {corner}: {slack:.2f} ps")
+    if input_min and output_min:
+        print(f"layout: minimum delays: inputs {max(input_min):.2f} ps, outputs {max(output_min):.2f} ps")
     for key in ("cells", "macros", "area", "unrouted"):
         if key in values:
             print(f"layout: {key}: {values[key]}")

@@ -9,6 +9,20 @@ foreach corner $::env(CORNERS) {
     puts $report [format "hold %s %.2f" $corner [worst_slack -min -corner $corner]]
 }
 
+# Recovery and removal at the clears of the reset flops, which the timer
+# groups apart from the clocked paths. An empty group is written as none.
+foreach corner $::env(CORNERS) {
+    foreach {check delay} {recovery max removal min} {
+        set paths [find_timing_paths -path_group asynchronous -path_delay $delay -corner $corner \
+                     -group_path_count 1]
+        if {[llength $paths] == 0} {
+            puts $report "$check $corner none"
+        } else {
+            puts $report [format "%s %s %.2f" $check $corner [get_property [lindex $paths 0] slack]]
+        }
+    }
+}
+
 # ROUTING
 # A signal net with two or more pins and no wire is unrouted.
 set unrouted 0
