@@ -147,5 +147,6 @@ pnr-equiv:
 
 # CHECK
 pnr-check:
-	python3 syn/check_layout.py --corners "$(PNR_CORNERS)" \
-	  $(PNR_REPORTS)/5_route_summary.rpt $(PNR_REPORTS)/6_signoff.rpt $(PNR_EQ_DIR)/status
+	python3 syn/check_layout.py --corners "$(PNR_CORNERS)" --top $(PNR_TOP) \
+	  $(PNR_REPORTS)/5_route_summary.rpt $(PNR_REPORTS)/6_signoff.rpt $(PNR_EQ_DIR)/status \
+	  $(PNR_RESULTS)/6_final.sdc $(PNR_RESULTS)/6_final.v
