@@ -270,7 +270,8 @@ the rules of section Builds in CI give them.
        model, and the model self-test (``make test``), which decodes every
        cluster case with 1 to 4 engines
      - none (compared across builds)
-   * - four-type code, two passes with three engines and one with four
+   * - four-type code, two passes with three engines and one with four,
+       its latency and its job interval with a job offered every 600 cycles
      - ``latency_four_types`` (also with four engines),
        ``cluster_mirror_pass``, ``cluster_idle_engine``
      - none
