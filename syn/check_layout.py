@@ -52,10 +52,12 @@ def read_report(path, kind, patterns, problems):
     return entries
 
 
-def read_port_delays(sdc_path, netlist_path, top, problems):
-    """Returns the minimum and maximum delay of every port of the top, by direction."""
+def read_constraints(sdc_path, netlist_path, top, problems):
+    """Returns the port delays and ports by direction, the false paths and the synchronizer's flops."""
     delays = {"input": {}, "output": {}}
     ports = {"input": set(), "output": set()}
+    false_paths = []
+    sync_flops = set()
     clocks = set()
     try:
         with open(sdc_path) as sdc_file:
@@ -64,7 +66,7 @@ def read_port_delays(sdc_path, netlist_path, top, problems):
             netlist = netlist_file.read()
     except OSError as error:
         problems.append(f"{error.filename}: cannot be read ({error.strerror})")
-        return delays, ports
+        return delays, ports, false_paths, sync_flops
     for command in commands:
         words = command.split()
         if not words:
@@ -73,6 +75,9 @@ def read_port_delays(sdc_path, netlist_path, top, problems):
                  for name in (braced or bare).split()]
         if words[0] == "create_clock":
             clocks.update(names)
+        elif words[0] == "set_false_path":
+            cells = set(re.findall(r"get_cells \{([^}]*)\}", command))
+            false_paths.append((set(names), cells, command.count("-to") == 1 and command.count("-from") == 1))
         elif words[0] in ("set_input_delay", "set_output_delay"):
             direction = "input" if words[0] == "set_input_delay" else "output"
             value = float(words[1])
@@ -85,7 +90,8 @@ def read_port_delays(sdc_path, netlist_path, top, problems):
     module = re.search(rf"^module {re.escape(top)}\b.*?^endmodule", netlist, re.M | re.S)
     if not module:
         problems.append(f"{netlist_path}: no module {top}")
-        return delays, ports
+        return delays, ports, false_paths, sync_flops
+    sync_flops.update(re.findall(r"^\s*\w+\s+\\?(u_reset_sync\.\S+)\s*\(", module.group(0), re.M))
     for direction, msb, lsb, name in re.findall(
             r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?([\w$]+)\s*;", module.group(0), re.M):
         if msb:
@@ -98,7 +104,7 @@ def read_port_delays(sdc_path, netlist_path, top, problems):
         problems.append(f"{sdc_path}: no clock on a port")
     if not ports["input"] or not ports["output"]:
         problems.append(f"{netlist_path}: no input or no output port of {top}")
-    return delays, ports
+    return delays, ports, false_paths, sync_flops
 
 
 def main():
@@ -161,7 +167,8 @@ def main():
     # at least until the earliest change that any input is credited with,
     # because the same figures stand on both sides of every connection
     # between two units.
-    delays, ports = read_port_delays(args.final_sdc, args.final_netlist, args.top, problems)
+    delays, ports, false_paths, sync_flops = read_constraints(args.final_sdc, args.final_netlist,
+                                                              args.top, problems)
     for direction in ("input", "output"):
         for port in sorted(ports[direction]):
             for bound in ("min", "max"):
@@ -174,6 +181,18 @@ def main():
     if input_min and output_min and -max(output_min) < max(input_min):
         problems.append(f"outputs may change {-max(output_min):.2f} ps after the clock, before the "
                         f"{max(input_min):.2f} ps that inputs are credited with")
+
+    # EXCEPTIONS
+    # The one false path runs from rst_n into the reset synchronizer of a
+    # block top, and takes both of its flops. A unit has none.
+    excepted = set()
+    for from_ports, to_cells, plain in false_paths:
+        if not plain or from_ports != {"rst_n"} or not to_cells or not to_cells <= sync_flops:
+            problems.append(f"{args.final_sdc}: a false path other than rst_n into the reset synchronizer")
+        excepted |= to_cells
+    if excepted != sync_flops:
+        problems.append(f"{args.final_sdc}: the false path from rst_n takes {len(excepted)} of the "
+                        f"{len(sync_flops)} flops of the reset synchronizer")
 
     # EQUIVALENCE
     try:
@@ -193,6 +212,7 @@ def main():
             print(f"layout: worst {check} slack at {corner}: {slack:.2f} ps")
     if input_min and output_min:
         print(f"layout: minimum delays: inputs {max(input_min):.2f} ps, outputs {max(output_min):.2f} ps")
+    print(f"layout: false paths into the reset synchronizer's {len(sync_flops)} flops: {len(excepted)}")
     for key in ("cells", "macros", "area", "unrouted"):
         if key in values:
             print(f"layout: {key}: {values[key]}")
