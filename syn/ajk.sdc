@@ -30,8 +30,8 @@ if {$port_reference eq ""} {
     error "no flop clock pin to time the ports against"
 }
 
-# Inputs are launched by flops of the neighbouring block, which may spend up
-# to 30 % of the period in clock-to-output and wiring.
+# Inputs are taken to arrive 30 % of the period after the clock, as from a
+# neighbouring flop with some logic and wiring after it.
 set input_max_delay  [expr {0.30 * $clock_period}]
 
 # The earliest input change is the clock-to-output of the fastest flop that
@@ -40,8 +40,11 @@ set input_max_delay  [expr {0.30 * $clock_period}]
 # inputs rests on 20 ps.
 set input_min_delay  20
 
-# Outputs go to flops of the neighbouring block, which keeps 30 % of the
-# period for its wiring, input logic and setup.
+# An output leaves 30 % of the period to the neighbouring block's wiring,
+# input logic and setup. The two maximum figures are not one budget: an
+# output may arrive up to 70 % of the period after the clock, later than the
+# 30 % that the neighbour's input is credited with, so no unit run times a
+# path through two units whole.
 set output_max_delay [expr {0.30 * $clock_period}]
 
 # Every output must hold until the earliest change that the neighbouring
