@@ -395,3 +395,60 @@ other four faults.
      - The interface frees a bank when its job leaves the core or its record
        is retired, and states that two results wait outside the core.
      - ``spec_banks_busy``
+
+Layout constraints
+------------------
+
+The constraints that every unit's layout shares were read the same way,
+against the requirements' sign-off rules, once the units had been laid out
+from them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 34
+     - A flop of one unit drives an output with no logic after it, and the
+       port reaches a flop of another unit through an enable mux. The
+       receiving unit's run credited its inputs with 87 ps, while the
+       sending unit's outputs were held only to about 25 ps before the
+       clock, so in the block the path could miss hold by 30 to 55 ps with
+       both runs passing.
+     - serious
+     - One budget. Inputs are credited with 20 ps, below the fastest flop's
+       clock-to-output at the fast corner (22.3 ps), and the minimum output
+       delay is −20 ps, so every output holds until then. The layout check
+       fails when the outputs' minimum delay does not cover the inputs' or a
+       port lacks a minimum or maximum delay.
+     - ``make pnr``, every unit
+   * - 35
+     - Every unit's run false-pathed ``rst_n``, which in a unit is the
+       synchronizer's output, released in step with the clock. A buffered
+       reset net that reaches some control flops too late for recovery at
+       the slow corner releases them a cycle after their neighbours, and no
+       run timed it.
+     - serious
+     - A unit's ``rst_n`` is timed as an input with its own delays, so
+       recovery and removal are checked at every clear pin. The one
+       exception is the path from a block top's ``rst_n`` into the two
+       synchronizer flops. The layout check fails on a missing or negative
+       recovery or removal slack and on any other false path.
+     - ``make pnr``, every unit
+   * - 36
+     - The maximum port delays are not one budget either. An output is
+       required 70 % of the period after the clock less the uncertainty,
+       and an input is credited with 30 %. In the routed sequencer of the
+       post-processor ``seq_fifo_pop`` arrives 751 ps after the clock, from
+       the host's FIFO count through 227 ps of logic, and the host's run
+       credits it with 522 ps.
+     - serious
+     - None yet. A pair of figures that adds up leaves no time for a path
+       from an input port to an output port, such as this one, so those
+       ports need budgets of their own or a register. Listed in the
+       README's known issues.
+     - none
