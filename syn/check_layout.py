@@ -91,7 +91,11 @@ def read_constraints(sdc_path, netlist_path, top, problems):
     if not module:
         problems.append(f"{netlist_path}: no module {top}")
         return delays, ports, false_paths, sync_flops
-    sync_flops.update(re.findall(r"^\s*\w+\s+\\?(u_reset_sync\.\S+)\s*\(", module.group(0), re.M))
+    # the synchronizer's flops are its cells with a clock pin
+    for name, connections in re.findall(r"^\s*\w+\s+\\?(u_reset_sync\.\S+)\s*\((.*?)\);",
+                                        module.group(0), re.M | re.S):
+        if ".CLK(" in connections.replace(" ", ""):
+            sync_flops.add(name)
     for direction, msb, lsb, name in re.findall(
             r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?([\w$]+)\s*;", module.group(0), re.M):
         if msb:
