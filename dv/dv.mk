@@ -38,12 +38,29 @@ dv_build = $(patsubst %/,%,$(dir $(1)))
 dv_test  = $(basename $(notdir $(1)))
 dv_seed  = $(DV_SEED_$(notdir $(1)))
 
+# DPI MODEL
+# The test runs load the C model as one library built before them, because the simulator would
+# otherwise compile the C sources again in every run. Other callers of dv_sim give the sources.
+DV_SIM_MODEL = $(DV_MODEL_C) -Idv/model
+DV_DPI_LIB   = $(DV_TEST_DIR)/libajk_dpi.so
+
+# $(call dv_dpi_build,LIBRARY,SOURCES) with its time file beside the library
+define dv_dpi_build
+@mkdir -p $(dir $(1))
+@$(TIMED) $(basename $(1)).time $(CC) $(SIM_DPI_CFLAGS) -Idv/model $(2) -lm -o $(1) \
+  > $(basename $(1)).log 2>&1 || { cat $(basename $(1)).log; echo "$(1): build failed"; exit 1; }
+endef
+
+$(DV_DPI_LIB): $(DV_MODEL_C) dv/model/ajk_model.h
+	$(call dv_dpi_build,$@,$(DV_MODEL_C))
+
 # One simulation. The status file holds pass or fail; a run passes only when the simulator
 # exits 0 and the log carries the test's own pass line.
-dv_sim = $(SIM) -f $(RTL_F) $(DV_CHECKERS) -f $(DV_FORMAL_F) -f $(DV_TB_F) $(DV_MODEL_C) -Idv/model --top tb \
+dv_sim = $(SIM) -f $(RTL_F) $(DV_CHECKERS) -f $(DV_FORMAL_F) -f $(DV_TB_F) $(DV_SIM_MODEL) --top tb \
   --seed $(2) $(call SIM_RANDOM_STATE,$(2),$(TOP)) $(DV_PARAMS_$(3)) +TEST=$(1)
 
-$(DV_TEST_DIR)/%.status:
+$(DV_TEST_DIR)/%.status: DV_SIM_MODEL = $(call SIM_DPI_LIB,$(abspath $(DV_DPI_LIB)))
+$(DV_TEST_DIR)/%.status: | $(DV_DPI_LIB)
 	@mkdir -p $(@D)
 	@$(TIMED) $(DV_TEST_DIR)/$*.time timeout $(DV_TEST_TIMEOUT) \
 	  $(call dv_sim,$(call dv_test,$*),$(call dv_seed,$*),$(call dv_build,$*)) $(call dv_length,$(call dv_test,$*)) \

@@ -68,10 +68,18 @@ osd_build = $(patsubst %/,%,$(dir $(1)))
 osd_test  = $(basename $(notdir $(1)))
 osd_seed  = $(OSD_SEED_$(notdir $(1)))
 
-osd_sim = $(SIM) -f $(OSD_RTL_F) -f $(OSD_CHECKERS_F) -f $(OSD_TB_F) $(OSD_MODEL_C) -Idv/model \
+# The test runs load the C model as one library, as the decoder's do.
+OSD_SIM_MODEL = $(OSD_MODEL_C) -Idv/model
+OSD_DPI_LIB   = $(OSD_TEST_DIR)/libajk_osd_dpi.so
+
+$(OSD_DPI_LIB): $(OSD_MODEL_C) dv/model/ajk_osd_model.h
+	$(call dv_dpi_build,$@,$(OSD_MODEL_C))
+
+osd_sim = $(SIM) -f $(OSD_RTL_F) -f $(OSD_CHECKERS_F) -f $(OSD_TB_F) $(OSD_SIM_MODEL) \
   --top tb_osd --seed $(2) $(call SIM_RANDOM_STATE,$(2),$(OSD_TOP)) $(OSD_SIM_$(3)) +TEST=$(1)
 
-$(OSD_TEST_DIR)/%.status:
+$(OSD_TEST_DIR)/%.status: OSD_SIM_MODEL = $(call SIM_DPI_LIB,$(abspath $(OSD_DPI_LIB)))
+$(OSD_TEST_DIR)/%.status: | $(OSD_DPI_LIB)
 	@mkdir -p $(@D)
 	@$(TIMED) $(OSD_TEST_DIR)/$*.time timeout $(OSD_TEST_TIMEOUT) \
 	  $(call osd_sim,$(call osd_test,$*),$(call osd_seed,$*),$(call osd_build,$*)) \

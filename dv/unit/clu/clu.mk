@@ -13,7 +13,8 @@ CLU_RUNS := nominal:$(CLU_SEED_NOMINAL) alternate:$(CLU_SEED_ALTERNATE) random_s
 # Every run repeats for each engine count (make test-clu CLU_ENGINE_COUNTS=3 for one).
 CLU_ENGINE_COUNTS ?= 1 2 3 4
 
-CLU_SIM = $(SIM) -f $(CLU_DIR)/clu.f $(CLU_MODEL_C) --top tb_clu
+CLU_DPI_LIB := $(CLU_BUILD)/libajk_dpi.so
+CLU_SIM = $(SIM) -f $(CLU_DIR)/clu.f $(call SIM_DPI_LIB,$(abspath $(CLU_DPI_LIB))) --top tb_clu
 
 .PHONY: test-clu
 
@@ -21,6 +22,7 @@ test: test-clu
 
 test-clu:
 	@mkdir -p $(CLU_BUILD)
+	$(call dv_dpi_build,$(CLU_DPI_LIB),$(CLU_MODEL_C))
 	@passed=0; failed=0; \
 	for engines in $(CLU_ENGINE_COUNTS); do \
 	for run in $(CLU_RUNS); do \

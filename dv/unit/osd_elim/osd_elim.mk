@@ -10,13 +10,16 @@ OSD_ELIM_RUNS := full:1:144 reduced:2:16 random_state_reduced:3:16 random_state_
                  early_rows_change:5:16 early_rows_change_full:6:144
 OSD_ELIM_EARLY_ARGS := +early_rows_change
 
-OSD_ELIM_SIM = $(SIM) -f $(OSD_ELIM_DIR)/osd_elim.f --top tb_osd_elim
+# Runs of one size can share a compile through the cache, which starts empty in every call.
+OSD_ELIM_CACHE := $(OSD_ELIM_BUILD)/cache
+OSD_ELIM_SIM = $(SIM) -f $(OSD_ELIM_DIR)/osd_elim.f $(call SIM_CACHE,$(OSD_ELIM_CACHE)) --top tb_osd_elim
 
 .PHONY: test-osd-elim
 
 test: test-osd-elim
 
 test-osd-elim:
+	@rm -rf $(OSD_ELIM_CACHE)
 	@mkdir -p $(OSD_ELIM_BUILD)
 	@passed=0; failed=0; \
 	for run in $(OSD_ELIM_RUNS); do \
