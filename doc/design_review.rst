@@ -443,9 +443,9 @@ from them.
      - The maximum port delays are not one budget either. An output is
        required 70 % of the period after the clock less the uncertainty,
        and an input is credited with 30 %. In the routed sequencer of the
-       post-processor ``seq_fifo_pop`` arrives 751 ps after the clock, from
-       the host's FIFO count through 227 ps of logic, and the host's run
-       credits it with 522 ps.
+       post-processor ``seq_fifo_pop`` arrives 751 ps after the clock at the
+       unit's reference flop, from the host's FIFO count through 230 ps of
+       logic, and the host's run credits it with 522 ps.
      - serious
      - None yet. A pair of figures that adds up leaves no time for a path
        from an input port to an output port, such as this one, so those
