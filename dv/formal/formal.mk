@@ -22,7 +22,9 @@ FORMAL_TASKS   := host_input/prove host_input/cover \
                   osd_pair/cover_small
 # Every process of a task may use FORMAL_CPU_LIMIT seconds of CPU. The wall-clock limit only
 # catches a hang, because a loaded machine stretched tasks of 60 to 130 CPU seconds past 600 s.
-FORMAL_CPU_LIMIT ?= 600
+# The limit is twenty minutes, because pdr's time on osd_pair/progress is not repeatable: runs of
+# the same model took from under one to under five CPU minutes, and one gave no answer in ten.
+FORMAL_CPU_LIMIT ?= 1200
 FORMAL_TIMEOUT   ?= 3600
 # the peak memory of each task goes on its time line too, for the summary
 FORMAL_TIMED    = /usr/bin/time -f '%U %S %e %M' -o

@@ -20,12 +20,7 @@ order: abc pdr
 # pdr proves each assertion alone, without the pair checker's invariants, and gave no answer
 # on the result order in ten CPU minutes, so that proof is by induction.
 order_full: smtbmc bitwuzla
-# pdr's run time on the progress bounds ranged from about one to over ten CPU minutes between
-# runs of the same model, so runs with other SAT seeds go side by side and the first answer
-# ends the task.
 progress: abc pdr
-progress: abc pdr -S 1
-progress: abc pdr -S 2
 cover: smtbmc yices
 cover_small: smtbmc yices
 
