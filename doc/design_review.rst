@@ -103,7 +103,7 @@ First review
      - minor
      - The lane count now rests on the cluster code and the lift limits, and
        both acceptance codes are latency tests.
-     - ``latency`` (gross code and one-type cluster code)
+     - ``latency`` (gross code and one-type code)
 
 Second review
 -------------

@@ -462,7 +462,9 @@ Accuracy run
 
 ``make accuracy`` runs outside CI. It decodes 10,000 trials at each of four
 error rates (0.001, 0.002, 0.004 and 0.008) on three codes: the gross code,
-the one-type cluster code and the two-type code (12 × 6, A = 1 + x + x²,
+the one-type accuracy code (12 × 6, A = x⁶y³ + x⁸y⁵ + x¹⁰,
+B = x²y³ + x³y³ + x⁴y³, with the identity syndrome column; not the one-type
+code of the latency target) and the two-type code (12 × 6, A = 1 + x + x²,
 B = 1 + y + y², with the identity syndrome column). Every trial runs on the
 default build, where the RTL must equal the fixed-point model and the failure
 count must stay within 10% plus 3 of the double-precision model, and on the
