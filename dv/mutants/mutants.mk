@@ -16,6 +16,6 @@ mutants: | $(MUTANTS_AFTER)
 	  MUTANTS_OSD_BASELINES=$(if $(filter osd-runs,$(MUTANTS_AFTER)),$(abspath $(OSD_TEST_DIR))) \
 	  dv/mutants/run.sh $(MUTANTS_ROWS)
 
-# One row's equivalence proof by hand: make mutants-prove MUTANT=M30
+# One row's equivalence proof by hand: make mutants-prove MUTANT=M30 [MUTANT_PROOF=eqy/M30.eqy]
 mutants-prove:
-	MUTANTS_DIR=$(abspath $(BUILD))/mutants dv/mutants/run.sh --prove $(MUTANT)
+	MUTANTS_DIR=$(abspath $(BUILD))/mutants dv/mutants/run.sh --prove $(MUTANT) $(MUTANT_PROOF)

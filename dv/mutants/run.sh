@@ -3,7 +3,8 @@
 # Every row is a deliberate test bug. It is applied to a copy under the run folder, and never to
 # rtl/ or to a build option of the design.
 # Usage: run.sh [ID ...]   (every row when no ID is given)
-#        run.sh --prove ID   (only the equivalence proof of one row)
+#        run.sh --prove ID [CONFIG]   (only the equivalence proof of one row, from its verdict's
+#                                      configuration or the one given, such as eqy/M35.eqy)
 #
 # The test column names a test of dv/tests/tests.list, run in the default build, or in the
 # build named after a colon (decode_gross:no_cluster), on the test's first seed listed for that
@@ -146,8 +147,10 @@ verdict_field() {
 }
 
 prove_only=
+prove_config=
 if [[ ${1:-} == --prove ]]; then
     prove_only=${2:?row id}
+    prove_config=${3:-}
     set -- "$prove_only"
 fi
 
@@ -177,7 +180,7 @@ done < "$table"
 
 if [[ -n $prove_only ]]; then
     [[ -n ${row_applied[$prove_only]:-} ]] || { echo "$prove_only: no such row, or its line is gone"; exit 1; }
-    prove "$work/$prove_only" "$(verdict_field "$prove_only" 3)"
+    prove "$work/$prove_only" "${prove_config:-$(verdict_field "$prove_only" 3)}"
     cat "$work/$prove_only/proof.log"
     exit "$(cat "$work/$prove_only/proof.status")"
 fi
