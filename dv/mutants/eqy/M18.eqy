@@ -17,13 +17,11 @@ rename -hide w:* t:$*ff* %x:+[Q] t:$*ff* %d %d x:* %d
 gold-nomatch clu_pair_word_x1
 gate-nomatch clu_pair_word_x1
 
+# Only the stage x2 registers read the word register. The rest of the unit is proved as one
+# partition.
 [partition *]
+merge /(?!clu_pair_(word_x2|neg_va_x2|neg_vb_x2|neg_w_x2)$).*/
 amend clu_pair_valid_x1
-
-[strategy sat]
-use sat
-depth 5
-timeout 10
 
 [strategy smt]
 use sby
@@ -33,4 +31,4 @@ timeout 120
 
 [strategy pdr]
 use sby
-engine abc pdr
+engine abc scorr; pdr

@@ -17,22 +17,22 @@ rename -hide w:* t:$*ff* %x:+[Q] t:$*ff* %d %d x:* %d
 gold-nomatch cnu_fs_rd
 gate-nomatch cnu_fs_rd
 
+# Only the emit stage's new message reads the register. The rest of the unit is proved as one
+# partition.
 [partition *]
+merge /(?!cnu_em_new$).*/
 amend cnu_f_empty_rd
 amend cnu_emit_active
 amend cnu_valid_rd
 
-[strategy sat]
-use sat
-depth 5
-timeout 10
-
 [strategy smt]
 use sby
 engine smtbmc bitwuzla
-depth 3
+depth 1
 timeout 120
 
+# Induction to depth 3 gives no answer on the new message, so it goes straight to pdr.
 [strategy pdr]
 use sby
-engine abc pdr
+engine abc scorr; pdr
+pin ajk_cnu.cnu_em_new

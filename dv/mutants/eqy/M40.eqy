@@ -22,15 +22,26 @@ gate-nomatch u_commit.host_commit_fail_q
 amend u_commit.host_commit_state_q
 amend u_commit.host_commit_done_q
 
-[strategy sat]
-use sat
-depth 5
-timeout 10
+# The three registers that take the error code with the done strobe (the enable bit, the error
+# field and the write response) are merged into one partition. The rest is the same logic in
+# both copies and is merged into a few more, because every partition costs a solver start.
+merge u_regs.host_regs_enable_q,u_regs.host_regs_error_q,u_regs.host_regs_wr_bresp_q
+merge cfg_*,host_abort_*,s_axil_*
+merge u_regs.host_regs_rd_*
+merge u_regs.host_regs_slot_q,u_regs.host_regs_type_q,u_regs.host_regs_weight_q,u_regs.host_regs_prior_q
+merge /u_regs\.host_regs_(?!enable_q$|error_q$|wr_bresp_q$|rd_|slot_q$|type_q$|weight_q$|prior_q$).*/
+merge u_commit.cfg_*
+merge u_commit.host_commit_*
+merge u_commit.u_rules.host_commit_type_*,u_commit.u_rules.host_commit_pair_*
+merge /u_commit\.u_rules\.host_commit_(?!type_|pair_).*/
+merge u_commit.u_passes.*
+merge u_commit.u_shifts.*
 
+# one-step induction, then pdr for the flags' readers
 [strategy smt]
 use sby
 engine smtbmc bitwuzla
-depth 3
+depth 1
 timeout 120
 
 [strategy pdr]

@@ -12,15 +12,15 @@ flatten
 memory
 rename -hide w:* t:$*ff* %x:+[Q] t:$*ff* %d %d x:* %d
 
-[strategy sat]
-use sat
-depth 2
-timeout 10
+# The fault is in combinational logic between matched registers, so the whole unit is one
+# partition.
+[partition *]
+merge *
 
 [strategy smt]
 use sby
 engine smtbmc bitwuzla
-depth 3
+depth 1
 timeout 120
 
 [strategy pdr]

@@ -13,6 +13,7 @@ memory
 rename -hide w:* t:$*ff* %x:+[Q] t:$*ff* %d %d x:* %d
 
 # the register unit looks at the done strobe only while a CTRL write waits for its commit
+# the register unit looks at the done strobe only while a CTRL write waits for its commit
 [match *]
 gold-nomatch *host_commit_done_q
 gate-nomatch *host_commit_done_q
@@ -20,10 +21,25 @@ gate-nomatch *host_commit_done_q
 [partition *]
 amend *host_regs_wr_state_q
 
-[strategy sat]
-use sat
-depth 5
-timeout 10
+# The register unit's groups hold the strobe. Several small groups are proved faster than one
+# large one.
+merge cfg_*
+merge u_commit.cfg_*
+merge u_commit.host_commit_*
+merge /(?!u_regs\.|s_axis_soft_tready$|cfg_|u_commit\.(cfg|host_commit)_).*/
+merge u_regs.host_regs_slot_q,u_regs.host_regs_cost_q
+merge u_regs.host_regs_wr_*,u_regs.host_regs_rd_*
+merge /u_regs\.host_regs_(?!slot_q$|cost_q$|wr_|rd_).*|s_axis_soft_tready/
+
+# the groups without the strobe
+[strategy smt1]
+use sby
+engine smtbmc bitwuzla
+depth 1
+timeout 120
+noapply ajk_osd_host.u_regs.host_regs_slot_q
+noapply ajk_osd_host.u_regs.host_regs_rd_rdata_q
+noapply ajk_osd_host.u_regs.host_regs_byp_count_q
 
 [strategy smt]
 use sby

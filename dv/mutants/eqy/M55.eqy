@@ -12,9 +12,14 @@ flatten
 memory
 rename -hide w:* t:$*ff* %x:+[Q] t:$*ff* %d %d x:* %d
 
-# an entry's x exponent is cleared and written together with its valid bit, and the generator
-# samples both in the same stage and drops every entry whose bit is low
+# An entry's x exponent is cleared and written together with its valid bit, and the generator
+# samples both in the same stage and drops every entry whose bit is low. The wrapper holds the
+# reset low in the first cycle, and its register stays inside every partition that reads it.
 [match *]
+gold-nomatch formal_reset_done
+gate-nomatch formal_reset_done
+
+# the exponents and the generator's registers that carry them
 gold-nomatch u_commit.cfg_clist_xexp
 gate-nomatch u_commit.cfg_clist_xexp
 gold-nomatch u_vec.colgen_vec_xexp_s2
@@ -34,10 +39,14 @@ amend u_vec.colgen_vec_used_s4
 amend u_vec.colgen_vec_used_s5
 amend u_vec.colgen_vec_valid_q
 
-[strategy sat]
-use sat
-depth 5
-timeout 10
+# the generator's output alone, the rest in one group
+merge /(?!u_vec\.colgen_vec_vec_s6$).*/
+
+[strategy smt1]
+use sby
+engine smtbmc bitwuzla
+depth 1
+timeout 120
 
 [strategy smt]
 use sby
@@ -45,6 +54,10 @@ engine smtbmc bitwuzla
 depth 3
 timeout 120
 
+# The exponents outlive any induction depth, so the generator's output partition goes straight
+# to pdr. scorr runs first and merges the signals that induction shows equal in both copies,
+# which leaves pdr a far smaller problem.
 [strategy pdr]
 use sby
-engine abc pdr
+engine abc scorr; pdr
+pin ajk_osd_clist_formal.u_vec.colgen_vec_vec_s6

@@ -13,6 +13,7 @@ memory
 rename -hide w:* t:$*ff* %x:+[Q] t:$*ff* %d %d x:* %d
 
 # the second index is loaded with the pair sweep's start and read only while it runs
+# the second index is loaded with the pair sweep's start and read only while it runs
 [match *]
 gold-nomatch sweep_pair_second_q
 gate-nomatch sweep_pair_second_q
@@ -20,10 +21,15 @@ gate-nomatch sweep_pair_second_q
 [partition *]
 amend sweep_pair_issue_q
 
-[strategy sat]
-use sat
-depth 5
-timeout 10
+# the registers that read the index in one group, the rest in another
+merge /(?!sweep_(choose_pair|phase|pair_(first|index|issue|row|in_[a-z0-9_]+))_q$).*/
+merge /sweep_(choose_pair|phase|pair_(first|index|issue|row|in_[a-z0-9_]+))_q/
+
+[strategy smt1]
+use sby
+engine smtbmc bitwuzla
+depth 1
+timeout 120
 
 [strategy smt]
 use sby
@@ -31,6 +37,8 @@ engine smtbmc bitwuzla
 depth 3
 timeout 120
 
+# the index keeps its reset value until the first job, which no induction depth covers
 [strategy pdr]
 use sby
 engine abc pdr
+pin ajk_osd_sweep.sweep_pair_first_q

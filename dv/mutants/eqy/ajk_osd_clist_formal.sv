@@ -52,6 +52,14 @@ module ajk_osd_clist_formal #(
     output wire [MAX_ROWS-1:0] vec_out_vec
 );
 
+    // The proof starts in reset. This register has an initial value and is left unmatched, so
+    // that every partition that reads the reset holds it low in its first cycle.
+    reg formal_reset_done = 1'b0;
+
+    always @(posedge clk) formal_reset_done <= 1'b1;
+
+    wire core_rst_n = rst_n && formal_reset_done;
+
     wire [  8*4-1:0] cfg_clist_valid;
     wire [8*4*8-1:0] cfg_clist_base;
     wire [8*4*4-1:0] cfg_clist_xexp;
@@ -64,7 +72,7 @@ module ajk_osd_clist_formal #(
         .MAX_LAMBDA (MAX_LAMBDA)
     ) u_commit (
         .clk                   (clk),
-        .rst_n                 (rst_n),
+        .rst_n                 (core_rst_n),
         .host_regs_commit_start(host_regs_commit_start),
         .host_commit_done      (host_commit_done),
         .host_commit_error     (host_commit_error),
@@ -103,7 +111,7 @@ module ajk_osd_clist_formal #(
         .MAX_ROWS(MAX_ROWS)
     ) u_vec (
         .clk            (clk),
-        .rst_n          (rst_n),
+        .rst_n          (core_rst_n),
         .cfg_lift_l     (cfg_lift_l),
         .cfg_lift_m     (cfg_lift_m),
         .cfg_col_base   (cfg_col_base),

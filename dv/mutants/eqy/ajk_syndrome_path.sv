@@ -1,4 +1,4 @@
-// Syndrome path from the stream input to the sequencer's check words, connected as in the top.
+// Syndrome input unit and check-word unpack, seen from the sequencer as in the top.
 
 module ajk_syndrome_path #(
     parameter integer LANES = 121
@@ -23,42 +23,52 @@ module ajk_syndrome_path #(
     // SEQUENCER
     input  wire               seq_idle,              // sequencer and output unit both idle
     output wire               seq_job_take,
-    output wire               host_job_valid,
-    output wire [        7:0] host_job_tag,
-    output wire [        1:0] host_job_error,
+    output wire [        7:0] seq_job_tag,
+    output wire [        1:0] seq_job_error,
+    output wire [4*LANES-1:0] seq_job_words,
     output wire               host_input_receiving,
-    output wire               host_input_full,
-    output reg  [4*LANES-1:0] seq_syndrome
+    output wire               host_input_full
 );
 
     `include "ajk_defs.vh"
 
-    wire [143:0] host_job_syndrome;
+    // PROOF START
+    // This register's initial value holds reset in the first cycle, which makes every run start
+    // from reset. rst_n stays free for later resets.
+    reg  formal_started = 1'b0;
+    wire core_rst_n = rst_n && formal_started;
+
+    always @(posedge clk) begin
+        formal_started <= 1'b1;
+    end
 
     // COMMITTED CHECK COUNT
-    // A commit needs the input side idle and leaves 1 to 144 checks, and ENABLE can only be set
-    // after one, so the count is held while a packet is received or a job waits. Proofs read no
-    // assumptions from this file, so these rules are written as logic.
-    wire       cfg_enable;
-    reg  [7:0] cfg_rows;
+    // A commit runs only while ENABLE is low and the input side is idle, and ENABLE is set only
+    // by a commit that leaves 1 to 144 checks. The count is therefore held while a packet is
+    // received or a job waits, and no packet starts with a count outside that range. These rules
+    // are written as logic because the proofs read no assumptions from this file.
+    reg [7:0] cfg_rows;
     wire       cfg_rows_hold = host_input_receiving || host_input_full ||
                                (s_axis_synd_tvalid && s_axis_synd_tready);
+    wire cfg_enable = cfg_enable_next && (cfg_rows >= 8'd1) && (cfg_rows <= AJK_MAX_ROWS[7:0]);
 
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
+    always @(posedge clk or negedge core_rst_n) begin
+        if (!core_rst_n) begin
             cfg_rows <= 8'd0;
-        end else if (!cfg_rows_hold && (cfg_rows_next >= 8'd1) &&
-                     (cfg_rows_next <= AJK_MAX_ROWS[7:0])) begin
+        end else if (!cfg_rows_hold) begin
             cfg_rows <= cfg_rows_next;
         end
     end
 
-    assign cfg_enable = cfg_enable_next && (cfg_rows != 8'd0);
-
     // INPUT UNIT
+    wire         host_job_valid;
+    wire [  7:0] host_job_tag;
+    wire [  1:0] host_job_error;
+    wire [143:0] host_job_syndrome;
+
     ajk_host_input u_input (
         .clk                 (clk),
-        .rst_n               (rst_n),
+        .rst_n               (core_rst_n),
         .s_axis_synd_tvalid  (s_axis_synd_tvalid),
         .s_axis_synd_tready  (s_axis_synd_tready),
         .s_axis_synd_tdata   (s_axis_synd_tdata),
@@ -75,15 +85,16 @@ module ajk_syndrome_path #(
         .host_input_full     (host_input_full)
     );
 
-    // SEQUENCER SIDE
+    // CHECK WORDS
+    // The unpack sees the syndrome only in the cycle in which the sequencer takes the job. The
+    // words registered then are unchanged, and the masked check bits (seq_unpack_checks_in) are
+    // zero in every other cycle, so a proof can cut the design there.
     wire [4*LANES-1:0] seq_unpack_words;
-
-    assign seq_job_take = host_job_valid && seq_idle;
 
     ajk_seq_unpack #(
         .LANES(LANES)
     ) u_unpack (
-        .seq_unpack_syndrome(host_job_syndrome),
+        .seq_unpack_syndrome(seq_job_take ? host_job_syndrome : 144'd0),
         .cfg_fold2          (cfg_fold2),
         .cfg_lane_count     (cfg_lane_count),
         .cfg_lift_m         (cfg_lift_m),
@@ -91,10 +102,12 @@ module ajk_syndrome_path #(
         .seq_unpack_words   (seq_unpack_words)
     );
 
-    always @(posedge clk) begin
-        if (seq_job_take) begin
-            seq_syndrome <= seq_unpack_words;
-        end
-    end
+    // JOB TAKE
+    // The sequencer registers the tag, error code and check words only in the cycle in which it
+    // takes a job, so they are compared in that cycle only.
+    assign seq_job_take  = host_job_valid && seq_idle;
+    assign seq_job_tag   = seq_job_take ? host_job_tag : 8'd0;
+    assign seq_job_error = seq_job_take ? host_job_error : 2'd0;
+    assign seq_job_words = seq_job_take ? seq_unpack_words : {(4 * LANES) {1'b0}};
 
 endmodule
