@@ -61,6 +61,11 @@ prove() {
     if [[ ! -f $MUTANTS_ROOT/dv/mutants/$config ]]; then
         echo "no proof configuration dv/mutants/$config" > "$dir/proof.log"
         status=2
+    elif grep -qE '^[[:space:]]*use[[:space:]]+sat' "$MUTANTS_ROOT/dv/mutants/$config"; then
+        # eqy's sat strategy finds no model in its base case once the gate copy holds registers,
+        # so it passes partitions that differ
+        echo "refused: dv/mutants/$config uses the sat strategy" > "$dir/proof.log"
+        status=2
     else
         # abc can hang under a long temporary path
         (cd "$dir/proof" && TMPDIR=/tmp /usr/bin/time -f '%U %S %e' -o ../proof.time \
@@ -236,6 +241,8 @@ proof_result() {
     local dir=$1 status
     status=$(cat "$dir/proof.status" 2>/dev/null || echo none)
     if [[ $status == none ]]; then echo "no proof run"
+    elif grep -q '^refused: ' "$dir/proof.log"; then head -n 1 "$dir/proof.log"
+    elif grep -q '^no proof configuration' "$dir/proof.log"; then head -n 1 "$dir/proof.log"
     elif [[ $status == 124 ]]; then echo "proof timed out after $MUTANTS_PROOF_TIMEOUT s"
     elif [[ $status == 0 ]] && grep -q "DONE (PASS, rc=0)" "$dir/proof.log"; then
         echo "every partition proved equivalent by eqy"

@@ -20,10 +20,34 @@ gate-nomatch *clu_em_post_word
 [partition *]
 amend *clu_em_valid
 
-[strategy sat]
-use sat
-depth 5
-timeout 10
+# merged groups, none of which reads the word
+merge [cv][ln]u_*
+merge u_clu.clu_type_*
+merge u_clu.clu_[a-su-z]*
+merge u_clu.g_engine.*.u_engine.clu_[a-l]*
+merge u_clu.g_engine.*.u_engine.clu_[m-z]*
+merge u_clu.g_engine.*.u_engine.u_exchange.*
+merge u_clu.g_engine.*.u_engine.u_pair.*
+merge u_clu.g_engine.*.u_engine.u_prefix.g_behavioural.mem*
+merge u_clu.g_engine.*.u_engine.u_role*
+merge u_vnu.vnu_a[cl]*
+merge u_vnu.vnu_[bcf]*
+merge u_vnu.vnu_[gl]*
+merge u_vnu.vnu_o*
+merge u_vnu.vnu_r*
+merge u_vnu.vnu_s*
+merge u_vnu.vnu_[tv]*
+merge u_vnu.vnu_we*
+merge u_vnu.vnu_word_[swt]*
+merge u_vnu.vnu_wr_[ep]*
+
+# A one-step induction proves most partitions. The one that reads the unmatched register falls
+# through to the deeper run, which reaches back to the load ahead of the valid bit.
+[strategy comb]
+use sby
+engine smtbmc bitwuzla
+depth 1
+timeout 60
 
 [strategy smt]
 use sby

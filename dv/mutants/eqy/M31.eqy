@@ -10,6 +10,12 @@ prep -top ajk_seq_unpack
 flatten
 rename -hide w:* x:* %d
 
-[strategy sat]
-use sat
-depth 1
+[strategy smt]
+use sby
+engine smtbmc bitwuzla
+depth 3
+timeout 120
+
+[strategy pdr]
+use sby
+engine abc pdr

@@ -12,10 +12,16 @@ flatten
 memory
 rename -hide w:* t:$*ff* %x:+[Q] t:$*ff* %d %d x:* %d
 
-[strategy sat]
-use sat
-depth 2
-timeout 10
+# both copies elaborate to the same netlist
+[partition *]
+merge vnu_[a-l]*
+merge vnu_[m-z]*
+
+[strategy comb]
+use sby
+engine smtbmc bitwuzla
+depth 1
+timeout 60
 
 [strategy smt]
 use sby
