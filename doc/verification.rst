@@ -855,10 +855,10 @@ but the size step, which leaves the bases of unused block columns at their
 multiples of the lift area, and at the 12 × 12 lift those pass 511 and wrap
 below the used columns. Only ``decode_max`` and ``latency_max`` in the
 ``osd`` build run such a code, and the row names ``decode_max``, where the
-column generator's checker stops it. Three survivors
-(M54, M63, M71) are proved equivalent with eqy, and M55 is waived with its
-reason in ``dv/mutants/verdicts.tsv``, because its proof on the commit unit
-and one check-vector generator left one partition undecided. Every row names
+column generator's checker stops it. The four survivors
+(M54, M55, M63, M71) are proved equivalent with eqy, M55 on the commit unit
+and one check-vector generator from a start in reset, and no row is waived.
+Every row names
 the cheapest run of the test lists found to kill it, or for a survivor a
 short run that reaches its line, and ``dv/mutants/cheapest.tsv``, which
 ``dv/mutants/cheapest.py`` writes, keeps the search's evidence.
@@ -938,9 +938,33 @@ result is classified at the next rising edge by its id. A flush is a
 retires in that cycle is what the flush retired. A result is sampled once
 the scoreboard has checked it, so every value sampled has matched the model.
 
+Mutant proofs
+-------------
+
 A survivor is proved equivalent with eqy from the configuration that its
 verdict names in ``dv/mutants/eqy/``, run by ``make mutants`` on the original
 RTL and the row's copy. eqy compares the copies wherever the original's value
 is known, from an unknown start, so a value that only reset sets is compared
 after reset. The mutated register is left unmatched, and the logic of the
-flags that guard its readers is added to their partitions.
+flags that guard its readers is added to their partitions. Where a proof
+needs the reset at its start, its wrapper holds the reset low in the first
+cycle with a register that has an initial value, and leaves it free after
+that.
+
+Every partition is proved by k-induction in smtbmc or by abc pdr. eqy's
+``sat`` strategy is not used, and ``make mutants`` refuses a configuration
+that names it. That strategy finds no model in its base case once the gate
+copy holds registers, so it passes any partition whose induction step holds.
+Two small designs show it: a register loaded from ``a[0]`` against one
+loaded from ``a[1]``, and a register whose reset value differs between the
+copies, are both passed by ``sat`` and both failed by smtbmc and pdr. The
+partitions that hold no fault have the same logic in both copies, so each
+configuration merges them into a few large partitions, because every
+partition costs a solver start. The partitions that read the mutated
+register stay on their own, and some are pinned to pdr. A pin names a
+partition, so an RTL change that renames it leaves the partition to the
+other strategies, which is slower but still sound.
+
+Each configuration was run once against a copy with a second, visible fault
+in the logic it proves (a changed load line or a reset value that is read
+without a guard), and each of those runs failed. These copies are not kept.
