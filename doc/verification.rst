@@ -965,6 +965,8 @@ register stay on their own, and some are pinned to pdr. A pin names a
 partition, so an RTL change that renames it leaves the partition to the
 other strategies, which is slower but still sound.
 
-Each configuration was run once against a copy with a second, visible fault
-in the logic it proves (a changed load line or a reset value that is read
-without a guard), and each of those runs failed. These copies are not kept.
+The configuration of every equivalent row was run once against a copy with a
+second, visible fault in the logic it proves (a changed load line or a reset
+value that is read without a guard), and each of those runs failed. The
+control row's configuration was run once on an unchanged copy and passed.
+These copies are not kept.
