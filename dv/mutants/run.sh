@@ -27,9 +27,11 @@ verdicts=$root/dv/mutants/verdicts.tsv
 work=${MUTANTS_DIR:-$root/build/mutants}
 jobs=${MUTANTS_JOBS:-$(nproc)}
 export MUTANTS_TIMEOUT=${MUTANTS_TIMEOUT:-300}
-export MUTANTS_PROOF_TIMEOUT=${MUTANTS_PROOF_TIMEOUT:-1800}
-# partitions proved side by side in one proof
-export MUTANTS_PROOF_JOBS=${MUTANTS_PROOF_JOBS:-$(nproc)}
+export MUTANTS_PROOF_TIMEOUT=${MUTANTS_PROOF_TIMEOUT:-3600}
+export MUTANTS_PROOF_CPU=${MUTANTS_PROOF_CPU:-900}
+# partitions proved side by side in one proof: all cores for a proof run alone, and in a run of
+# the table enough for the proofs that run side by side to fill the cores
+proof_jobs_set=${MUTANTS_PROOF_JOBS:-}
 export MUTANTS_ROOT=$root
 # at most two waivers in each block's rows, the decoder's (to M48) and the post-processor's
 waiver_limit=2
@@ -51,26 +53,45 @@ simulate() {
 export -f simulate
 
 # ONE EQUIVALENCE PROOF under eqy, in the row's folder, where the configuration reads the
-# original RTL from gold/ and the row's copy from gate/
+# original RTL from gold/ and the row's copy from gate/. No strategy may carry a wall-clock
+# timeout, so a partition goes to the next strategy only when one ends without an answer at
+# its depth, and the verdict does not depend on how loaded the machine is. Each process of
+# the proof may use at most MUTANTS_PROOF_CPU seconds of CPU time: a solver that needs more
+# is stopped, and its partition, and the proof, fail. MUTANTS_PROOF_TIMEOUT is a wall-clock
+# limit for a proof that hangs.
 prove() {
-    local dir=$1 config=$2 status=0
+    local dir=$1 config=$2 status=0 name
+    local file=$MUTANTS_ROOT/dv/mutants/$config
     rm -rf "$dir/proof" "$dir/proof.time"
     mkdir -p "$dir/proof"
     ln -s "$MUTANTS_ROOT" "$dir/proof/gold"
     ln -s .. "$dir/proof/gate"
-    if [[ ! -f $MUTANTS_ROOT/dv/mutants/$config ]]; then
+    if [[ ! -f $file ]]; then
         echo "no proof configuration dv/mutants/$config" > "$dir/proof.log"
         status=2
-    elif grep -qE '^[[:space:]]*use[[:space:]]+sat' "$MUTANTS_ROOT/dv/mutants/$config"; then
+    elif grep -qE '^[[:space:]]*use[[:space:]]+sat' "$file"; then
         # eqy's sat strategy finds no model in its base case once the gate copy holds registers,
         # so it passes partitions that differ
         echo "refused: dv/mutants/$config uses the sat strategy" > "$dir/proof.log"
         status=2
+    elif grep -qE '^[[:space:]]*timeout[[:space:]]' "$file"; then
+        echo "refused: dv/mutants/$config gives a strategy a wall-clock timeout" > "$dir/proof.log"
+        status=2
     else
         # abc can hang under a long temporary path
-        (cd "$dir/proof" && TMPDIR=/tmp /usr/bin/time -f '%U %S %e' -o ../proof.time \
+        (cd "$dir/proof" && ulimit -t "$MUTANTS_PROOF_CPU" && TMPDIR=/tmp /usr/bin/time -f '%U %S %e' -o ../proof.time \
             timeout "$MUTANTS_PROOF_TIMEOUT" eqy -f -j "$MUTANTS_PROOF_JOBS" -d work \
-            "$MUTANTS_ROOT/dv/mutants/$config") > "$dir/proof.log" 2>&1 || status=$?
+            "$file") > "$dir/proof.log" 2>&1 || status=$?
+        # A pin, apply or noapply line whose partition is not there would leave that partition
+        # to strategies it was kept from, so the proof fails.
+        if [[ $status == 0 ]]; then
+            for name in $(awk '$1 ~ /^(pin|apply|noapply)$/ && $2 != "*" { print $2 }' "$file"); do
+                if [[ ! -d $dir/proof/work/strategies/$name ]]; then
+                    echo "no partition $name, which dv/mutants/$config routes" >> "$dir/proof.log"
+                    status=3
+                fi
+            done
+        fi
     fi
     echo "$status" > "$dir/proof.status"
 }
@@ -184,6 +205,7 @@ while IFS=$'\t' read -r id file number old new test; do
 done < "$table"
 
 if [[ -n $prove_only ]]; then
+    export MUTANTS_PROOF_JOBS=${proof_jobs_set:-$(nproc)}
     [[ -n ${row_applied[$prove_only]:-} ]] || { echo "$prove_only: no such row, or its line is gone"; exit 1; }
     prove "$work/$prove_only" "${prove_config:-$(verdict_field "$prove_only" 3)}"
     cat "$work/$prove_only/proof.log"
@@ -196,6 +218,7 @@ for id in "${ids[@]}"; do
     [[ -n ${row_seed[$id]} ]] && baselines["${row_test[$id]}.${row_seedname[$id]}.${row_build[$id]}"]=1
 done
 
+export MUTANTS_PROOF_JOBS=${proof_jobs_set:-$(( ($(nproc) + jobs - 1) / jobs ))}
 start=$(date +%s)
 {
     # proofs first, as they take longest
@@ -244,6 +267,7 @@ proof_result() {
     elif grep -q '^refused: ' "$dir/proof.log"; then head -n 1 "$dir/proof.log"
     elif grep -q '^no proof configuration' "$dir/proof.log"; then head -n 1 "$dir/proof.log"
     elif [[ $status == 124 ]]; then echo "proof timed out after $MUTANTS_PROOF_TIMEOUT s"
+    elif grep -q '^no partition ' "$dir/proof.log"; then grep -m 1 '^no partition ' "$dir/proof.log"
     elif [[ $status == 0 ]] && grep -q "DONE (PASS, rc=0)" "$dir/proof.log"; then
         echo "every partition proved equivalent by eqy"
     elif grep -q "partitions not equivalent" "$dir/proof.log"; then

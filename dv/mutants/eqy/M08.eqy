@@ -35,13 +35,11 @@ merge /(?!seq_job_(tag|words)$).*/
 use sby
 engine smtbmc bitwuzla
 depth 1
-timeout 120
 
 [strategy smt]
 use sby
 engine smtbmc bitwuzla
 depth 3
-timeout 120
 
 # The tag keeps its reset value until the first packet, which no induction depth covers. The
 # check words are the same unpack logic in both copies, and pdr proves them faster.

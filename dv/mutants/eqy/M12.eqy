@@ -35,7 +35,6 @@ merge u_rules.host_commit_[a-mo-z]*
 use sby
 engine smtbmc bitwuzla
 depth 1
-timeout 120
 
 [strategy pdr]
 use sby

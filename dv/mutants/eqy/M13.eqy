@@ -33,7 +33,6 @@ merge /host_commit_(area|lift|half|fold1|shape|column_total|row_total|size|stora
 use sby
 engine smtbmc bitwuzla
 depth 1
-timeout 120
 
 # Induction cannot prove a hit, because the differing fields stay in place for as long as the
 # weight is zero. The hits go straight to pdr.

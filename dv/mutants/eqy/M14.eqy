@@ -48,7 +48,6 @@ merge u_rules.host_commit_[^chr]*
 use sby
 engine smtbmc bitwuzla
 depth 2
-timeout 120
 
 [strategy pdr]
 use sby

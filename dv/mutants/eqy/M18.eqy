@@ -27,7 +27,6 @@ amend clu_pair_valid_x1
 use sby
 engine smtbmc bitwuzla
 depth 3
-timeout 120
 
 [strategy pdr]
 use sby

@@ -51,13 +51,11 @@ merge u_vnu.vnu_wo*
 use sby
 engine smtbmc bitwuzla
 depth 1
-timeout 60
 
 [strategy smt]
 use sby
 engine smtbmc bitwuzla
 depth 3
-timeout 120
 
 [strategy pdr]
 use sby

@@ -47,13 +47,11 @@ merge u_vnu.vnu_wr_[ep]*
 use sby
 engine smtbmc bitwuzla
 depth 1
-timeout 60
 
 [strategy smt]
 use sby
 engine smtbmc bitwuzla
 depth 3
-timeout 120
 
 [strategy pdr]
 use sby

@@ -29,7 +29,6 @@ amend cnu_valid_rd
 use sby
 engine smtbmc bitwuzla
 depth 1
-timeout 120
 
 # Induction to depth 3 gives no answer on the new message, so it goes straight to pdr.
 [strategy pdr]

@@ -14,7 +14,6 @@ rename -hide w:* x:* %d
 use sby
 engine smtbmc bitwuzla
 depth 3
-timeout 120
 
 [strategy pdr]
 use sby

@@ -34,7 +34,6 @@ merge /(u_rules\.)?host_commit_(area|lift|half|fold1|shape|column_total|row_tota
 use sby
 engine smtbmc bitwuzla
 depth 1
-timeout 120
 
 # Induction cannot prove a hit, because the share step shifts the differing fields into new
 # states for as long as the weight stays zero. The hits go straight to pdr.

@@ -37,13 +37,11 @@ merge /(?!u_unpack\.seq_unpack_checks_in$|seq_job_words$).*/
 use sby
 engine smtbmc bitwuzla
 depth 1
-timeout 120
 
 [strategy smt]
 use sby
 engine smtbmc bitwuzla
 depth 3
-timeout 120
 
 # k-induction cannot show that the bits past the last check stay zero while a job waits, so the
 # masked check bits go to pdr alone. The check words are the same unpack logic in both copies,

@@ -38,7 +38,6 @@ amend u_seq.u_beat.seq_beat_active_cur,u_seq.seq_state,u_input.host_input_full_q
 use sby
 engine smtbmc bitwuzla
 depth 3
-timeout 120
 
 # Induction cannot see that the rows differ only before the first commit, so the cursor
 # partitions go straight to pdr. Signal correspondence first merges the registers that the

@@ -42,7 +42,6 @@ merge u_commit.u_shifts.*
 use sby
 engine smtbmc bitwuzla
 depth 1
-timeout 120
 
 [strategy pdr]
 use sby

@@ -21,13 +21,11 @@ merge vnu_[m-z]*
 use sby
 engine smtbmc bitwuzla
 depth 1
-timeout 60
 
 [strategy smt]
 use sby
 engine smtbmc bitwuzla
 depth 3
-timeout 120
 
 [strategy pdr]
 use sby

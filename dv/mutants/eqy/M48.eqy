@@ -21,7 +21,6 @@ merge *
 use sby
 engine smtbmc bitwuzla
 depth 1
-timeout 120
 
 [strategy pdr]
 use sby

@@ -36,7 +36,6 @@ merge /u_regs\.host_regs_(?!slot_q$|cost_q$|wr_|rd_).*|s_axis_soft_tready/
 use sby
 engine smtbmc bitwuzla
 depth 1
-timeout 120
 noapply ajk_osd_host.u_regs.host_regs_slot_q
 noapply ajk_osd_host.u_regs.host_regs_rd_rdata_q
 noapply ajk_osd_host.u_regs.host_regs_byp_count_q
@@ -45,7 +44,6 @@ noapply ajk_osd_host.u_regs.host_regs_byp_count_q
 use sby
 engine smtbmc bitwuzla
 depth 3
-timeout 120
 
 [strategy pdr]
 use sby

@@ -46,13 +46,11 @@ merge /(?!u_vec\.colgen_vec_vec_s6$).*/
 use sby
 engine smtbmc bitwuzla
 depth 1
-timeout 120
 
 [strategy smt]
 use sby
 engine smtbmc bitwuzla
 depth 3
-timeout 120
 
 # The exponents outlive any induction depth, so the generator's output partition goes straight
 # to pdr. scorr runs first and merges the signals that induction shows equal in both copies,

@@ -29,13 +29,11 @@ merge host_soft_beat_out_q,host_soft_col_q,host_soft_data_q,host_soft_error_q
 use sby
 engine smtbmc bitwuzla
 depth 1
-timeout 120
 
 [strategy smt]
 use sby
 engine smtbmc bitwuzla
 depth 3
-timeout 120
 
 # the counter keeps its reset value until the first record, which no induction depth covers
 [strategy pdr]

@@ -29,13 +29,11 @@ merge /sweep_(choose_pair|phase|pair_(first|index|issue|row|in_[a-z0-9_]+))_q/
 use sby
 engine smtbmc bitwuzla
 depth 1
-timeout 120
 
 [strategy smt]
 use sby
 engine smtbmc bitwuzla
 depth 3
-timeout 120
 
 # the index keeps its reset value until the first job, which no induction depth covers
 [strategy pdr]
