@@ -961,12 +961,28 @@ copies, are both passed by ``sat`` and both failed by smtbmc and pdr. The
 partitions that hold no fault have the same logic in both copies, so each
 configuration merges them into a few large partitions, because every
 partition costs a solver start. The partitions that read the mutated
-register stay on their own, and some are pinned to pdr. A pin names a
-partition, so an RTL change that renames it leaves the partition to the
-other strategies, which is slower but still sound.
+register stay on their own, and some are pinned to pdr.
+
+No strategy has a time limit, and ``make mutants`` refuses a configuration
+that gives one. A partition goes on to the next strategy only when
+induction at the strategy's depth neither proves nor refutes it, so the
+route and the verdict are the same at any load. Every process of a proof
+may use 900 s of CPU time (``MUTANTS_PROOF_CPU``), and a solver stopped
+there fails its partition and the row. In ``make mutants`` the largest
+solver run takes under 40 s of CPU time (smtbmc on a merged partition of
+M38) and the M38 proof about 150 s in all. A proof that has not ended after an
+hour of wall time fails as well (``MUTANTS_PROOF_TIMEOUT``), which catches
+only a hang. In a run of the table each proof proves as many partitions at
+once as the cores divided by the script's jobs, so the proofs side by side
+fill the cores, and a proof run alone (``make mutants-prove``) uses every
+core. A proof also fails when one of its pin, apply or noapply lines names
+a partition that eqy did not make, so a renamed partition cannot fall to
+another strategy unnoticed.
 
 The configuration of every equivalent row was run once against a copy with a
 second, visible fault in the logic it proves (a changed load line or a reset
 value that is read without a guard), and each of those runs failed. The
 control row's configuration was run once on an unchanged copy and passed.
+Those runs were made while the strategies still had time limits, and they
+have not been repeated since the limits were removed.
 These copies are not kept.
