@@ -983,6 +983,9 @@ The configuration of every equivalent row was run once against a copy with a
 second, visible fault in the logic it proves (a changed load line or a reset
 value that is read without a guard), and each of those runs failed. The
 control row's configuration was run once on an unchanged copy and passed.
-Those runs were made while the strategies still had time limits, and they
-have not been repeated since the limits were removed.
-These copies are not kept.
+These runs were repeated with the configurations as they are now, with no
+time limits. Every equivalent row failed on its second fault, and the
+control passed. For M14 and M37 the second fault first changed a matched
+register, so a further run changed a line that only the partitions that
+read the mutated register see, and those partitions failed as well. The
+copies are not kept.
