@@ -964,13 +964,14 @@ partition costs a solver start. The partitions that read the mutated
 register stay on their own, and some are pinned to pdr.
 
 No strategy has a time limit, and ``make mutants`` refuses a configuration
-that gives one. A partition goes on to the next strategy only when
-induction at the strategy's depth neither proves nor refutes it, so the
-route and the verdict are the same at any load. Every process of a proof
+with a strategy ``timeout`` line. A partition goes on to the next strategy
+only when induction at the strategy's depth neither proves nor refutes it.
+The limits below can only fail a proof. Every process of a proof
 may use 900 s of CPU time (``MUTANTS_PROOF_CPU``), and a solver stopped
-there fails its partition and the row. In ``make mutants`` the largest
-solver run takes under 40 s of CPU time (smtbmc on a merged partition of
-M38) and the M38 proof about 150 s in all. A proof that has not ended after an
+there fails its partition and the row. The largest solver run, smtbmc on
+a merged partition of M38, took 37 to 49 s of CPU time and the M38 proof
+147 to 201 s in all, in ``make mutants`` and in ``make mutants-prove``
+runs of M38. A proof that has not ended after an
 hour of wall time fails as well (``MUTANTS_PROOF_TIMEOUT``), which catches
 only a hang. In a run of the table each proof proves as many partitions at
 once as the cores divided by the script's jobs, so the proofs side by side

@@ -53,12 +53,10 @@ simulate() {
 export -f simulate
 
 # ONE EQUIVALENCE PROOF under eqy, in the row's folder, where the configuration reads the
-# original RTL from gold/ and the row's copy from gate/. No strategy may carry a wall-clock
-# timeout, so a partition goes to the next strategy only when one ends without an answer at
-# its depth, and the verdict does not depend on how loaded the machine is. Each process of
-# the proof may use at most MUTANTS_PROOF_CPU seconds of CPU time: a solver that needs more
-# is stopped, and its partition, and the proof, fail. MUTANTS_PROOF_TIMEOUT is a wall-clock
-# limit for a proof that hangs.
+# original RTL from gold/ and the row's copy from gate/. A configuration with a strategy
+# timeout line is refused. Each process of the proof may use at most MUTANTS_PROOF_CPU seconds
+# of CPU time, and MUTANTS_PROOF_TIMEOUT is a wall-clock limit for a proof that hangs. Both
+# can only fail a proof.
 prove() {
     local dir=$1 config=$2 status=0 name
     local file=$MUTANTS_ROOT/dv/mutants/$config
